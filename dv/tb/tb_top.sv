@@ -1053,6 +1053,7 @@ module tb_top;
   `include "tests_cc.svh"
   `include "tests_rx.svh"
   `include "tests_cls.svh"
+  `include "tests_frer.svh"
   `include "tests_regs.svh"
 
   initial begin : main
@@ -1073,6 +1074,7 @@ module tb_top;
     if (!found) run_cc_test(test_name, found);
     if (!found) run_rx_test(test_name, found);
     if (!found) run_cls_test(test_name, found);
+    if (!found) run_frer_test(test_name, found);
     if (!found) run_regs_test(test_name, found);
     if (!found) $fatal(1, "unknown test %s", test_name);
 
