@@ -1,12 +1,13 @@
 // Stream gate config changes and time-step restarts, one instance at a time
 //
-// A config change copies the admin list into the instance's spare run bank
-// and checks every entry on the way, then asks the calculator for
-// ConfigChangeTime and hands the change to the updater as pending. A restart
-// holds the instance, asks the calculator for the cycle start at or before the
-// reference (or ahead of a pending change's extension window), walks the
-// operational list from there to the entry in force and stages that entry as
-// the instance's next event, due at once.
+// A config change first drops a change still pending on the instance, which
+// it replaces, then copies the admin list into the spare run bank and checks
+// every entry on the way, asks the calculator for ConfigChangeTime and hands
+// the change to the updater as pending. A restart holds the instance, asks
+// the calculator for the cycle start at or before the reference (or ahead of
+// a pending change's extension window), walks the operational list from there
+// to the entry in force and stages that entry as the instance's next event,
+// due at once.
 module omp_sg_config
   import omp_pkg::*;
   import omp_sg_pkg::*;
@@ -45,6 +46,7 @@ module omp_sg_config
 
   typedef enum logic [4:0] {
     StIdle,
+    StCfgDrop,
     StCfgRead,
     StCfgData,
     StCfgCheck,
@@ -100,11 +102,6 @@ module omp_sg_config
   logic                 pick_change;
   logic [GateWidth-1:0] restart_gate;
   logic [GateWidth-1:0] change_gate;
-  logic [ NumGates-1:0] change_ready;
-
-  for (genvar g = 0; g < NumGates; g++) begin : g_ready
-    assign change_ready[g] = change_q[g] && !inst_i[g].pend;
-  end
 
   always_comb begin
     pick_restart = 1'b0;
@@ -116,7 +113,7 @@ module omp_sg_config
         pick_restart = 1'b1;
         restart_gate = GateWidth'(g);
       end
-      if (change_ready[g]) begin
+      if (change_q[g]) begin
         pick_change = 1'b1;
         change_gate = GateWidth'(g);
       end
@@ -211,6 +208,7 @@ module omp_sg_config
     cmd_o.cycle_start = start_q;
     if (instance_idle && admin_i[gate_q].enable) begin
       case (state_q)
+        StCfgDrop:    cmd_o.op = inst_i[gate_q].pend ? CmdDrop : CmdNone;
         StCfgInstall: cmd_o.op = CmdPend;
         StRsDecide:   cmd_o.op = ref_past_cct ? CmdSwap : CmdNone;
         StRsStage:    cmd_o.op = CmdStage;
@@ -257,6 +255,14 @@ module omp_sg_config
             bad_q                 <= (admin_i[change_gate].params.len > SgLenWidth'(MaxLen))
                 || (admin_i[change_gate].params.cycle < MinInterval)
                 || (admin_i[change_gate].params.base.ns >= NsPerSecond);
+            state_q <= StCfgDrop;
+          end
+        end
+
+        // The pending change leaves the spare bank before the copy overwrites
+        // it. The updater may apply it first, and the new one then follows it.
+        StCfgDrop: begin
+          if (!inst_i[gate_q].pend || !admin_i[gate_q].enable || instance_idle) begin
             state_q <= StCfgRead;
           end
         end
@@ -507,6 +513,9 @@ module omp_sg_config
   restart_walk_bounded_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == StRsRead |-> index_q < par_q.len);
+  copy_to_free_bank_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ram_req_o && ram_we_o |-> !inst_i[gate_q].pend);
   copy_bounded_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ram_req_o && ram_we_o |-> index_q < SgLenWidth'(MaxLen));

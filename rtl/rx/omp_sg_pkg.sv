@@ -48,11 +48,12 @@ package omp_sg_pkg;
   } omp_sg_addr_t;
 
   // Sequencer to updater, acted on in the cycle it is valid
-  typedef enum logic [1:0] {
-    CmdNone  = 2'd0,
-    CmdPend  = 2'd1,
-    CmdSwap  = 2'd2,
-    CmdStage = 2'd3
+  typedef enum logic [2:0] {
+    CmdNone  = 3'd0,
+    CmdPend  = 3'd1,
+    CmdSwap  = 3'd2,
+    CmdStage = 3'd3,
+    CmdDrop  = 3'd4
   } omp_sg_cmd_e;
 
   typedef struct packed {

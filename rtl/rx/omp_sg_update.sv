@@ -5,8 +5,9 @@
 // within SgLeadNs of the PTP time the event is applied: the state moves to the
 // previous slot, the entry becomes current, and the two adders and a compare
 // form the following event, whose entry is read from the list RAM. A pending
-// config change is judged at each visit: an event that the change cuts off
-// is replaced by the change itself, which runs the new list from entry 0.
+// config change is judged at each visit. Once it cuts off the next event, the
+// first entry of the new list is fetched beside that event and the change
+// takes its place, so a change that is dropped leaves the old list's event.
 module omp_sg_update
   import omp_pkg::*;
   import omp_sg_pkg::*;
@@ -48,6 +49,8 @@ module omp_sg_update
   logic           [SgIndexWidth-1:0] nxt_index_q[NumGates];
   omp_sg_ev_e                        nxt_ev_q   [NumGates];
   omp_time_t                         cycle_q    [NumGates];
+  logic                              chg_ready_q[NumGates];
+  omp_sg_entry_t                     chg_entry_q[NumGates];
 
   // Visit and snapshot
   logic           [   GateWidth-1:0] visit_q;
@@ -57,6 +60,9 @@ module omp_sg_update
   omp_time_t                         s1_lead_q;
   omp_time_t                         s1_time_q;
   omp_time_t                         s1_thr_q;
+  omp_sg_entry_t                     s1_entry_q;
+  logic           [SgIndexWidth-1:0] s1_index_q;
+  omp_sg_ev_e                        s1_ev_q;
 
   assign visit_ok = admin_i[visit_q].enable && !hold_i[visit_q] && !busy_q[visit_q]
       && (pend_q[visit_q] || (run_q[visit_q] && oper_q[visit_q].len != '0))
@@ -72,18 +78,33 @@ module omp_sg_update
     end
   end
 
+  // The event to judge: the fetched change, or the list's own next event
   always_ff @(posedge clk_i) begin
     if (visit_ok) begin
       s1_gate_q <= visit_q;
       s1_lead_q <= lead_time_i;
-      s1_time_q <= nxt_time_q[visit_q];
       s1_thr_q  <= (nxt_ev_q[visit_q] == EvCycleStart) ? early_q[visit_q] : cct_q[visit_q];
+      if (chg_ready_q[visit_q]) begin
+        s1_time_q  <= cct_q[visit_q];
+        s1_entry_q <= chg_entry_q[visit_q];
+        s1_index_q <= '0;
+        s1_ev_q    <= EvChange;
+      end else begin
+        s1_time_q  <= nxt_time_q[visit_q];
+        s1_entry_q <= nxt_entry_q[visit_q];
+        s1_index_q <= nxt_index_q[visit_q];
+        s1_ev_q    <= nxt_ev_q[visit_q];
+      end
     end
   end
 
   // Compare halves: due is lead >= next, cut is next >= threshold
-  logic                 s2_valid_q;
-  logic [GateWidth-1:0] s2_gate_q;
+  logic                             s2_valid_q;
+  logic          [   GateWidth-1:0] s2_gate_q;
+  omp_time_t                        s2_time_q;
+  omp_sg_entry_t                    s2_entry_q;
+  logic          [SgIndexWidth-1:0] s2_index_q;
+  omp_sg_ev_e                       s2_ev_q;
   logic s2_due_gt_q, s2_due_eq_q, s2_due_ge_q;
   logic s2_cut_gt_q, s2_cut_eq_q, s2_cut_ge_q;
 
@@ -98,6 +119,10 @@ module omp_sg_update
   always_ff @(posedge clk_i) begin
     if (s1_valid_q) begin
       s2_gate_q   <= s1_gate_q;
+      s2_time_q   <= s1_time_q;
+      s2_entry_q  <= s1_entry_q;
+      s2_index_q  <= s1_index_q;
+      s2_ev_q     <= s1_ev_q;
       s2_due_gt_q <= s1_lead_q.sec > s1_time_q.sec;
       s2_due_eq_q <= s1_lead_q.sec == s1_time_q.sec;
       s2_due_ge_q <= s1_lead_q.ns >= s1_time_q.ns;
@@ -126,18 +151,18 @@ module omp_sg_update
   assign act_gate = s2_gate_q;
   assign due = s2_due_gt_q || (s2_due_eq_q && s2_due_ge_q);
   assign cut = s2_cut_gt_q || (s2_cut_eq_q && s2_cut_ge_q);
-  assign change_ready = nxt_valid_q[act_gate] && (nxt_ev_q[act_gate] == EvChange);
+  assign change_ready = chg_ready_q[act_gate];
   assign fetch = s2_valid_q && pend_q[act_gate] && !change_ready
       && (!run_q[act_gate] || !nxt_valid_q[act_gate] || cut);
-  assign apply = s2_valid_q && !fetch && nxt_valid_q[act_gate] && due;
-  assign apply_change = apply && (nxt_ev_q[act_gate] == EvChange);
+  assign apply = s2_valid_q && !fetch && (change_ready || nxt_valid_q[act_gate]) && due;
+  assign apply_change = apply && change_ready;
   assign act_len = apply_change ? pend_par_q[act_gate].len : oper_q[act_gate].len;
   assign act_cycle = apply_change ? pend_par_q[act_gate].cycle : oper_q[act_gate].cycle;
   assign act_sel = apply_change ? !sel_q[act_gate] : sel_q[act_gate];
   assign list_goes_on = !apply_change || (pend_par_q[act_gate].len != '0);
   assign advance = apply && list_goes_on;
   assign launch = fetch || advance;
-  assign act_cycle_start = (nxt_ev_q[act_gate] == EvEntry) ? cycle_q[act_gate] : nxt_time_q[act_gate];
+  assign act_cycle_start = (s2_ev_q == EvEntry) ? cycle_q[act_gate] : s2_time_q;
 
   // Following event: entry end and cycle end, three stages
   logic                         add_valid;
@@ -155,8 +180,8 @@ module omp_sg_update
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .valid_i   (advance),
-      .time_i    (nxt_time_q[act_gate]),
-      .interval_i(nxt_entry_q[act_gate].interval),
+      .time_i    (s2_time_q),
+      .interval_i(s2_entry_q.interval),
       .valid_o   (add_valid),
       .time_o    (entry_end)
   );
@@ -186,8 +211,8 @@ module omp_sg_update
   always_ff @(posedge clk_i) begin
     sb_fetch_q[0] <= fetch;
     sb_gate_q[0]  <= act_gate;
-    sb_index_q[0] <= nxt_index_q[act_gate];
-    sb_last_q[0]  <= SgLenWidth'(nxt_index_q[act_gate]) + 1'b1 >= act_len;
+    sb_index_q[0] <= s2_index_q;
+    sb_last_q[0]  <= SgLenWidth'(s2_index_q) + 1'b1 >= act_len;
     sb_sel_q[0]   <= fetch ? !sel_q[act_gate] : act_sel;
     for (int k = 1; k < 3; k++) begin
       sb_fetch_q[k] <= sb_fetch_q[k-1];
@@ -263,7 +288,7 @@ module omp_sg_update
       s7_fetch_q <= s6_fetch_q;
       s7_gate_q  <= s6_gate_q;
       s7_index_q <= next_index;
-      s7_ev_q    <= s6_fetch_q ? EvChange : next_in_cycle ? EvEntry : EvCycleStart;
+      s7_ev_q    <= next_in_cycle ? EvEntry : EvCycleStart;
       s7_time_q  <= next_in_cycle ? s6_entry_end_q : s6_cycle_end_q;
     end
   end
@@ -278,6 +303,7 @@ module omp_sg_update
         busy_q[g]      <= 1'b0;
         sel_q[g]       <= 1'b0;
         nxt_valid_q[g] <= 1'b0;
+        chg_ready_q[g] <= 1'b0;
         oper_q[g]      <= '0;
         cct_q[g]       <= '0;
       end
@@ -291,11 +317,9 @@ module omp_sg_update
       if (s2_valid_q && !launch) begin
         busy_q[act_gate] <= 1'b0;
       end
-      if (fetch) begin
-        nxt_valid_q[act_gate] <= 1'b0;
-      end
       if (apply) begin
         nxt_valid_q[act_gate] <= 1'b0;
+        chg_ready_q[act_gate] <= 1'b0;
         if (apply_change) begin
           oper_q[act_gate] <= pend_par_q[act_gate];
           sel_q[act_gate]  <= !sel_q[act_gate];
@@ -306,7 +330,9 @@ module omp_sg_update
 
       if (s7_valid_q) begin
         busy_q[s7_gate_q] <= 1'b0;
-        if (s7_fetch_q ? pend_q[s7_gate_q] : run_q[s7_gate_q]) begin
+        if (s7_fetch_q) begin
+          chg_ready_q[s7_gate_q] <= pend_q[s7_gate_q];
+        end else if (run_q[s7_gate_q]) begin
           nxt_valid_q[s7_gate_q] <= 1'b1;
         end
       end
@@ -325,9 +351,16 @@ module omp_sg_update
           pend_q[cmd_i.gate]      <= 1'b0;
           run_q[cmd_i.gate]       <= 1'b1;
           nxt_valid_q[cmd_i.gate] <= 1'b0;
+          chg_ready_q[cmd_i.gate] <= 1'b0;
         end
+        // A staged event is judged against the pending change again
         CmdStage: begin
           nxt_valid_q[cmd_i.gate] <= 1'b1;
+          chg_ready_q[cmd_i.gate] <= 1'b0;
+        end
+        CmdDrop: begin
+          pend_q[cmd_i.gate]      <= 1'b0;
+          chg_ready_q[cmd_i.gate] <= 1'b0;
         end
         default: ;
       endcase
@@ -337,6 +370,7 @@ module omp_sg_update
           run_q[g]       <= 1'b0;
           pend_q[g]      <= 1'b0;
           nxt_valid_q[g] <= 1'b0;
+          chg_ready_q[g] <= 1'b0;
         end
       end
     end
@@ -347,13 +381,15 @@ module omp_sg_update
     if (apply) begin
       prev_q[act_gate]  <= (run_q[act_gate] && oper_q[act_gate].len != '0) ? cur_q[act_gate]
                                                                           : admin_i[act_gate].gate;
-      cur_q[act_gate] <= nxt_entry_q[act_gate].gate;
-      eff_q[act_gate] <= nxt_time_q[act_gate];
+      cur_q[act_gate] <= s2_entry_q.gate;
+      eff_q[act_gate] <= s2_time_q;
       cycle_q[act_gate] <= act_cycle_start;
     end
 
-    if (s7_valid_q) begin
-      nxt_time_q[s7_gate_q]  <= s7_fetch_q ? cct_q[s7_gate_q] : s7_time_q;
+    if (s7_valid_q && s7_fetch_q) begin
+      chg_entry_q[s7_gate_q] <= ram_rdata_i;
+    end else if (s7_valid_q) begin
+      nxt_time_q[s7_gate_q]  <= s7_time_q;
       nxt_entry_q[s7_gate_q] <= ram_rdata_i;
       nxt_index_q[s7_gate_q] <= s7_index_q;
       nxt_ev_q[s7_gate_q]    <= s7_ev_q;
@@ -413,6 +449,16 @@ module omp_sg_update
   act_not_held_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s2_valid_q |-> cmd_i.op == CmdNone || cmd_i.gate != act_gate);
+  pend_on_free_instance_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmd_i.op == CmdPend |-> !pend_q[cmd_i.gate] && !chg_ready_q[cmd_i.gate]);
+  change_only_when_pending_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s2_valid_q && chg_ready_q[act_gate] |-> pend_q[act_gate]);
+  dropped_change_keeps_event_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmd_i.op == CmdDrop && run_q[cmd_i.gate] && oper_q[cmd_i.gate].len != '0
+      |-> nxt_valid_q[cmd_i.gate]);
   // verilog_format: on
 `endif
 

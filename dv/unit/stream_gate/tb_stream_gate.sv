@@ -147,6 +147,12 @@ module tb_stream_gate;
   longint request_time[NumGates];
   int     extended;
   bit     requested   [NumGates];
+  // SG_CCT shows the latest change that became pending, also one that a
+  // refused replacement dropped
+  longint cct_reg     [NumGates];
+  // Arrivals whose state a replacement made undefined in the model
+  longint amb_lo      [NumGates] [$];
+  longint amb_hi      [NumGates] [$];
 
   // State in force at t and the time that state's segment began
   function automatic void model_at(int g, longint t, output bit [4:0] state, output longint start);
@@ -212,14 +218,19 @@ module tb_stream_gate;
     for (int i = 1; i < epochs[g].size(); i++) begin
       if (t >= epochs[g][i].amb_from && t < epochs[g][i].cct) return 1;
     end
+    for (int i = 0; i < amb_lo[g].size(); i++) begin
+      if (t >= amb_lo[g][i] && t < amb_hi[g][i]) return 1;
+    end
     return 0;
   endfunction
 
   // Table access
+  // An aligned access starts in the current cycle, the caller being at a
+  // falling edge
   task automatic tbl(input bit write, input int unsigned byte_addr, input logic [31:0] wdata,
-                     output logic [31:0] rdata, output bit error);
+                     output logic [31:0] rdata, output bit error, input bit aligned = 0);
     int unsigned waited;
-    @(negedge clk);
+    if (!aligned) @(negedge clk);
     tbl_req.valid = 1'b1;
     tbl_req.write = write;
     tbl_req.addr = 14'(byte_addr >> 2);
@@ -682,6 +693,7 @@ module tb_stream_gate;
         ep.iv[j]   = adm[g].list_iv[j];
       end
       epochs[g].push_back(ep);
+      cct_reg[g]   = cct;
       requested[g] = 1'b0;
     end
   endtask
@@ -734,7 +746,10 @@ module tb_stream_gate;
       adm[g].cir        = 0;
       adm[g].refusals   = 0;
       epochs[g].delete();
-      requested[g]  = 0;
+      amb_lo[g].delete();
+      amb_hi[g].delete();
+      cct_reg[g] = 0;
+      requested[g] = 0;
       in_restart[g] = 0;
     end
   endtask
@@ -794,8 +809,8 @@ module tb_stream_gate;
     expect_rd(reg_addr(g, OffOperLen + 12), 32'(ep.base % Billion), "SG_OPER_BASE_NS");
     expect_rd(reg_addr(g, OffOperLen + 16), 32'(ep.base / Billion), "SG_OPER_BASE_SEC_LO");
     expect_rd(reg_addr(g, OffOperLen + 20), 32'((ep.base / Billion) >> 32), "SG_OPER_BASE_SEC_HI");
-    expect_rd(reg_addr(g, OffCctLo), 32'(ep.cct / Billion), "SG_CCT_SEC_LO");
-    expect_rd(reg_addr(g, OffCctHi), 32'((ep.cct / Billion) >> 32), "SG_CCT_SEC_HI");
+    expect_rd(reg_addr(g, OffCctLo), 32'(cct_reg[g] / Billion), "SG_CCT_SEC_LO");
+    expect_rd(reg_addr(g, OffCctHi), 32'((cct_reg[g] / Billion) >> 32), "SG_CCT_SEC_HI");
     rd(reg_addr(g, OffStatus), status);
     if (status[0]) fail($sformatf("gate %0d: CONFIG_PENDING after CCT", g));
     for (int j = 0; j < ep.len; j++) begin
@@ -805,7 +820,7 @@ module tb_stream_gate;
     // Writes to the operational window are ignored
     wr(oper_entry(g, 0, 1), 32'h0);
     if (ep.len > 0) expect_rd(oper_entry(g, 0, 1), 32'(ep.iv[0]), "oper interval after write");
-    expect_rd(reg_addr(g, OffCctNs), 32'(ep.cct % Billion), "SG_CCT_NS");
+    expect_rd(reg_addr(g, OffCctNs), 32'(cct_reg[g] % Billion), "SG_CCT_NS");
   endtask
 
   // Status: OPER gate state away from change times, pending clear
@@ -898,22 +913,58 @@ module tb_stream_gate;
     lookups_on = 1;
   endtask
 
-  // A second request while one is pending waits for the first CCT and then
-  // takes the admin values as they are at that time
-  task automatic second_change_case();
-    longint first_cct[NumGates];
-    longint first_len[NumGates];
-    longint first_cycle[NumGates];
-    bit both[NumGates];
-    bit second_ok[NumGates];
-    longint last_first;
+  // Changes the model expects to take effect in (lo, hi]
+  function automatic int changes_between(longint lo, longint hi);
+    int n;
+    n = 0;
+    for (int g = 0; g < NumGates; g++) begin
+      for (int i = 0; i < epochs[g].size(); i++) begin
+        if (epochs[g][i].cct > lo && epochs[g][i].cct <= hi) n++;
+      end
+    end
+    return n;
+  endfunction
+
+  function automatic longint final_cct();
+    longint latest;
+    latest = 0;
+    for (int g = 0; g < NumGates; g++) begin
+      for (int i = 0; i < epochs[g].size(); i++) begin
+        if (epochs[g][i].cct > latest) latest = epochs[g][i].cct;
+      end
+    end
+    return latest;
+  endfunction
+
+  // Run past every CCT, check, and count the changes that took effect
+  task automatic settle_changes(longint start_ns, int events_before, string what);
+    int want;
+    if (final_cct() > now_ns) run_ns(final_cct() - now_ns + 2_000);
+    check_all();
+    want = changes_between(start_ns, now_ns);
+    if (changed_events - events_before != want)
+      fail($sformatf(
+           "%s: %0d changes took effect, want %0d", what, changed_events - events_before, want));
+  endtask
+
+  // A second request while one is pending replaces it. The even instances
+  // replace their change, and the odd ones keep theirs pending beside them
+  // through later admin writes. A refused replacement drops both.
+  task automatic replace_case();
+    bit replaced[NumGates];
+    bit kept[NumGates];
+    int first_count[NumGates];
+    longint start_ns;
+    int events_before;
     logic [31:0] status;
     pause_lookups();
+    start_ns = now_ns;
+    events_before = changed_events;
     for (int g = 0; g < NumGates; g++) begin
       random_list(g, 0, 0, 0);
-      adm[g].base   = now_ns + Margin + 30_000 + longint'($urandom_range(2_000));
-      adm[g].enable = 1'b1;
-      both[g]       = list_ok(g);
+      adm[g].base    = now_ns + Margin + 30_000 + longint'($urandom_range(2_000));
+      adm[g].enable  = 1'b1;
+      first_count[g] = epochs[g].size();
       write_admin(g);
     end
     for (int g = 0; g < NumGates; g++) request_change(g);
@@ -921,47 +972,182 @@ module tb_stream_gate;
     wait_idle_changes();
     collect_changes();
     pause_lookups();
-    last_first = 0;
     for (int g = 0; g < NumGates; g++) begin
-      if (!both[g]) continue;
-      first_cct[g]   = epochs[g][$].cct;
-      first_len[g]   = epochs[g][$].len;
-      first_cycle[g] = epochs[g][$].cycle;
-      if (first_cct[g] > last_first) last_first = first_cct[g];
-      random_list(g, $urandom_range(1), 0, 0);
+      replaced[g] = (g % 2 == 0) && epochs[g].size() > first_count[g];
+      kept[g]     = (g % 2 == 1) && epochs[g].size() > first_count[g];
+    end
+    // Gate 2's replacement is refused, which drops both changes
+    for (int g = 0; g < NumGates; g += 2) begin
+      if (!replaced[g]) continue;
+      void'(epochs[g].pop_back());
+      random_list(g, $urandom_range(1), g == 2, $urandom_range(2));
       write_admin(g);
-      wr(reg_addr(g, OffChange), 32'h1);
-      requested[g]    = 1'b1;
-      request_time[g] = first_cct[g] - 100;
+      request_change(g);
+      rd(reg_addr(g, OffStatus), status);
+      if (list_ok(g) && !status[0])
+        fail($sformatf("gate %0d: CONFIG_PENDING clear while replaced", g));
     end
     for (int g = 1; g < NumGates; g += 2) begin
-      if (!both[g]) continue;
+      if (!kept[g]) continue;
       random_list(g, $urandom_range(1), 0, 0);
       write_admin(g);
-    end
-    for (int g = 0; g < NumGates; g++) begin
-      if (!both[g]) continue;
-      second_ok[g] = list_ok(g);
       rd(reg_addr(g, OffStatus), status);
-      if (!status[0]) fail($sformatf("gate %0d: no CONFIG_PENDING with two requests", g));
-    end
-    lookups_on = 1;
-    run_ns(last_first - now_ns + 1_000);
-    pause_lookups();
-    for (int g = 0; g < NumGates; g++) begin
-      if (!both[g]) continue;
-      rd(reg_addr(g, OffStatus), status);
-      if (second_ok[g] && !status[0])
-        fail($sformatf("gate %0d: second request lost at the first CCT", g));
-      expect_rd(reg_addr(g, OffOperLen), 32'(first_len[g]), "SG_OPER_LIST_LEN after first CCT");
-      expect_rd(reg_addr(g, OffOperLen + 4), 32'(first_cycle[g]),
-                "SG_OPER_CYCLE_TIME after first CCT");
+      if (!status[0]) fail($sformatf("gate %0d: pending change lost to admin writes", g));
     end
     lookups_on = 1;
     wait_idle_changes();
     collect_changes();
-    run_ns(45_000);
-    check_all();
+    settle_changes(start_ns, events_before, "replaced changes");
+  endtask
+
+  // A request that meets the first one still in the calculator replaces it
+  // as soon as it is pending
+  task automatic replace_in_calc_case();
+    int g;
+    int events_before;
+    longint start_ns;
+    bit in_calc;
+    g = $urandom_range(NumGates - 1);
+    pause_lookups();
+    start_ns = now_ns;
+    events_before = changed_events;
+    do random_list(g, 0, 0, 0); while (!list_ok(g));
+    adm[g].enable = 1'b1;
+    write_admin(g);
+    request_change(g);
+    while (!(u_dut.cc_req_o.valid && !u_dut.cc_req_o.restart)) @(negedge clk);
+    // Only the base moves, so the CCT tells the two apart
+    adm[g].base = adm[g].base - 777;
+    wr(reg_addr(g, OffBaseNs), 32'(adm[g].base % Billion));
+    wr(reg_addr(g, OffBaseLo), 32'(adm[g].base / Billion));
+    wr(reg_addr(g, OffBaseHi), 32'((adm[g].base / Billion) >> 32));
+    in_calc = u_dut.cc_req_o.valid && !u_dut.cc_req_o.restart;
+    request_change(g);
+    if (!in_calc) fail("the replacement came after the calculator's answer");
+    lookups_on = 1;
+    wait_idle_changes();
+    collect_changes();
+    settle_changes(start_ns, events_before, "replacement in the calculator");
+  endtask
+
+  // A running list whose extension covers more than one of its cycles
+  task automatic long_extension_list(int g);
+    adm[g].enable       = 1'b1;
+    adm[g].len          = 2;
+    adm[g].list_gate[0] = 5'($urandom);
+    adm[g].list_gate[1] = ~adm[g].list_gate[0];
+    adm[g].list_iv[0]   = 2000;
+    adm[g].list_iv[1]   = 3000;
+    adm[g].cycle        = 5000;
+    adm[g].ext          = 7000 + longint'($urandom_range(3000));
+    adm[g].base         = now_ns - longint'($urandom_range(1_000_000, 2_000));
+    write_admin(g);
+    request_change(g);
+    lookups_on = 1;
+    wait_idle_changes();
+    collect_changes();
+    run_ns(epochs[g][$].cct - now_ns + 1_000);
+  endtask
+
+  // A replacement inside the old change's extension window: the old list
+  // takes up the cycle start that the extension skipped
+  task automatic replace_in_extension_case();
+    int g;
+    int events_before;
+    longint start_ns, cct_old, skipped, replace_at;
+    epoch_t running;
+    g = $urandom_range(NumGates - 1);
+    pause_lookups();
+    start_ns = now_ns;
+    events_before = changed_events;
+    long_extension_list(g);
+    pause_lookups();
+    do random_list(g, 1, 0, 0); while (!list_ok(g));
+    write_admin(g);
+    request_change(g);
+    lookups_on = 1;
+    wait_idle_changes();
+    collect_changes();
+    cct_old = epochs[g][$].cct;
+    running = epochs[g][$-1];
+    // Admin values of the replacement, written ahead
+    pause_lookups();
+    random_list(g, $urandom_range(1), 0, 0);
+    write_admin(g);
+    lookups_on = 1;
+    skipped = running.cct + ((cct_old - running.ext - running.cct + running.cycle - 1)
+              / running.cycle) * running.cycle;
+    if (skipped >= cct_old - 1000 || skipped < now_ns + 1000)
+      $fatal(1, "no old cycle start in the extension window");
+    replace_at = skipped + longint'($urandom_range(int'(cct_old - 600 - skipped)));
+    run_ns(replace_at - now_ns);
+    pause_lookups();
+    if (from_time(u_dut.inst[g].eff) >= skipped)
+      fail($sformatf("gate %0d: cycle start %0d ran inside the extension window", g, skipped));
+    void'(epochs[g].pop_back());
+    amb_lo[g].push_back(skipped - 100);
+    amb_hi[g].push_back(now_ns + 2_000);
+    request_change(g);
+    lookups_on = 1;
+    run_ns(1_000);
+    if (from_time(u_dut.inst[g].eff) < skipped)
+      fail($sformatf("gate %0d: skipped cycle start %0d not taken up", g, skipped));
+    wait_idle_changes();
+    collect_changes();
+    settle_changes(start_ns, events_before, "replacement in the extension window");
+  endtask
+
+  // A replacement written a given time before the old change's CCT. From the
+  // cycle of the CCT on it finds the old change in force and follows it, and
+  // 100 ns ahead it replaces it.
+  task automatic replace_near_cct_case(longint ahead_ns);
+    int g;
+    int events_before;
+    longint start_ns, cct_old;
+    epoch_t pending;
+    logic [31:0] rdata;
+    bit err;
+    g = $urandom_range(NumGates - 1);
+    pause_lookups();
+    start_ns = now_ns;
+    events_before = changed_events;
+    if ($urandom_range(1) == 0) long_extension_list(g);
+    pause_lookups();
+    do random_list(g, 1, 0, 0); while (!list_ok(g));
+    write_admin(g);
+    request_change(g);
+    lookups_on = 1;
+    wait_idle_changes();
+    collect_changes();
+    pending = epochs[g][$];
+    cct_old = pending.cct;
+    pause_lookups();
+    random_list(g, $urandom_range(1), 0, 0);
+    write_admin(g);
+    lookups_on = 1;
+    run_ns(cct_old - ahead_ns - now_ns - 300);
+    pause_lookups();
+    while (now_ns < cct_old - ahead_ns) @(negedge clk);
+    if (now_ns > cct_old - ahead_ns + 2) $fatal(1, "missed the cycle of CCT less %0d", ahead_ns);
+    request_time[g] = now_ns;
+    requested[g]    = 1'b1;
+    tbl(1'b1, reg_addr(g, OffChange), 32'h1, rdata, err, 1'b1);
+    if (err) fail("ConfigChange write answered error");
+    if (ahead_ns < 19) begin
+      expect_rd(reg_addr(g, OffOperLen), 32'(pending.len), "SG_OPER_LIST_LEN at the old CCT");
+      expect_rd(reg_addr(g, OffOperLen + 12), 32'(pending.base % Billion),
+                "SG_OPER_BASE_NS at the old CCT");
+    end else begin
+      void'(epochs[g].pop_back());
+      if (epochs[g].size() > 0) begin
+        amb_lo[g].push_back(cct_old - epochs[g][$].ext - 100);
+        amb_hi[g].push_back(now_ns + 2_000);
+      end
+    end
+    lookups_on = 1;
+    wait_idle_changes();
+    collect_changes();
+    settle_changes(start_ns, events_before, $sformatf("replacement %0d ns before CCT", ahead_ns));
   endtask
 
   // Clearing GATE_ENABLED withdraws a pending change
@@ -1091,7 +1277,15 @@ module tb_stream_gate;
     check_all();
 
     $display("%0d ns: %s", now_ns, "second request while pending");
-    second_change_case();
+    replace_case();
+    $display("%0d ns: %s", now_ns, "second request while the first is in the calculator");
+    replace_in_calc_case();
+    $display("%0d ns: %s", now_ns, "second request in the extension window");
+    replace_in_extension_case();
+    $display("%0d ns: %s", now_ns, "second request at the old CCT");
+    replace_near_cct_case(0);
+    $display("%0d ns: %s", now_ns, "second request 100 ns before the old CCT");
+    replace_near_cct_case(100);
     $display("%0d ns: %s", now_ns, "withdrawal by GATE_ENABLED");
     withdraw_case();
     run_ns(5_000);
