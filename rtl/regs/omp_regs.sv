@@ -251,7 +251,19 @@ module omp_regs
   // The operational list bank is read only, so its writes end here
   assign req_to_table = req_window && !(req_window_idx == WindowWidth'(WinGcl)
       && apb_req_i.paddr[13] && apb_req_i.pwrite);
-  assign table_rsp = tbl_i[dec_window_idx_q];
+
+  // Window answer. An index past the last window never reaches StTable, and
+  // would end its access with PSLVERR.
+  always_comb begin
+    table_rsp       = '0;
+    table_rsp.ready = 1'b1;
+    table_rsp.error = 1'b1;
+    for (int unsigned w = 0; w < NumWindows; w++) begin
+      if (dec_window_idx_q == WindowWidth'(w)) begin
+        table_rsp = tbl_i[w];
+      end
+    end
+  end
 
   // An access found in the access phase, as after a reset in its middle,
   // starts like one in its setup phase.
@@ -684,6 +696,9 @@ module omp_regs
       $stable(apb_req_i.pwrite) && $stable(apb_req_i.pwdata));
 
   // Table handshakes
+  table_index_in_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == StTable |-> dec_window_idx_q < WindowWidth'(NumWindows));
   for (genvar w = 0; w < NumWindows; w++) begin : g_table_checks
     table_held_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
