@@ -171,11 +171,28 @@ package omp_cls_ref_pkg;
     logic [11:0] vid;
   } cam_entry_t;
 
+  // A CAM word write and the cycle in which it completes
   typedef struct {
     longint unsigned cycle;
     int unsigned index;
-    cam_entry_t entry;
+    int unsigned word;
+    logic [31:0] value;
   } cam_write_t;
+
+  function automatic cam_entry_t cam_apply(input cam_entry_t entry, input int unsigned word,
+                                           input logic [31:0] value);
+    case (word)
+      0: entry.da[47:16] = value;
+      1: entry.da[15:0] = value[15:0];
+      2: begin
+        entry.vid = value[11:0];
+        entry.vlan_valid = value[12];
+        entry.valid = value[31];
+      end
+      default: ;
+    endcase
+    return entry;
+  endfunction
 
   // Stream filter
   typedef struct {
@@ -227,6 +244,11 @@ package omp_cls_ref_pkg;
     longint ext_ns;
     sg_entry_t entries[$];
 
+    // Pending changes replaced while this list ran: the time of each
+    // replacement and the CCT it withdrew
+    longint replaced_at[$];
+    longint replaced_cct[$];
+
     // State in force at an offset inside a cycle
     function sg_state_t at_offset(input longint offset);
       longint begin_ns;
@@ -239,27 +261,6 @@ package omp_cls_ref_pkg;
         begin_ns += entries[i].interval;
       end
       return state;
-    endfunction
-
-    // Distance from t to the nearest gate change of this list, for choosing
-    // arrivals well away from changes
-    function longint change_distance(input longint t);
-      longint start;
-      longint best;
-      longint change_ns;
-      if (!has_list) return 64'h7FFF_FFFF_FFFF;
-      start = floor_start(t);
-      best  = 64'h7FFF_FFFF_FFFF;
-      for (longint s = start - cycle_ns; s <= start + cycle_ns; s += cycle_ns) begin
-        change_ns = s;
-        foreach (entries[i]) begin
-          if (change_ns - s >= cycle_ns) break;
-          if ((change_ns > t ? change_ns - t : t - change_ns) < best)
-            best = change_ns > t ? change_ns - t : t - change_ns;
-          change_ns += entries[i].interval;
-        end
-      end
-      return best;
     endfunction
 
     // Cycle start on the grid at or before t, also before the base
@@ -275,6 +276,14 @@ package omp_cls_ref_pkg;
       longint start;
       if (!has_list) return admin;
       start = floor_start(t);
+      // Before a replacement the withdrawn CCT set the extension window, and
+      // after it the old list is back on its grid
+      foreach (replaced_at[i]) begin
+        if (t < replaced_at[i]) begin
+          next_start = replaced_cct[i];
+          break;
+        end
+      end
       // Starts inside the extension window before the next CCT are skipped,
       // and the cycle before them runs on to the CCT
       if (next_start >= 0) begin
@@ -348,6 +357,21 @@ package omp_cls_ref_pkg;
       epochs.push_back(epoch);
     endfunction
 
+    // A ConfigChange while one is pending replaces it, so the pending list
+    // never becomes operational
+    function void cancel_pending(input longint request_ns);
+      longint withdrawn;
+      withdrawn = -1;
+      while (epochs.size() > 1 && epochs[$].has_list && epochs[$].start_ns > request_ns) begin
+        withdrawn = epochs[$].start_ns;
+        void'(epochs.pop_back());
+      end
+      if (withdrawn >= 0) begin
+        epochs[$].replaced_at.push_back(request_ns);
+        epochs[$].replaced_cct.push_back(withdrawn);
+      end
+    endfunction
+
     function int epoch_index(input longint t);
       int index;
       index = 0;
@@ -359,26 +383,6 @@ package omp_cls_ref_pkg;
       int index;
       index = epoch_index(t);
       return epochs[index].state_at(t, index + 1 < epochs.size() ? epochs[index+1].start_ns : -1);
-    endfunction
-
-    // Nearest change of any kind to t
-    function longint change_distance(input longint t);
-      longint best;
-      longint d;
-      best = epochs[epoch_index(t)].change_distance(t);
-      foreach (epochs[i]) begin
-        d = epochs[i].start_ns > t ? epochs[i].start_ns - t : t - epochs[i].start_ns;
-        if (d < best) best = d;
-        if (epochs[i].has_list) begin
-          // Cycle starts skipped before a later CCT
-          if (i + 1 < epochs.size()) begin
-            d = epochs[i+1].start_ns - epochs[i].ext_ns - t;
-            if (d < 0) d = -d;
-            if (d < best) best = d;
-          end
-        end
-      end
-      return best;
     endfunction
   endclass
 
@@ -401,8 +405,12 @@ package omp_cls_ref_pkg;
     logic [31:0] history;
     longint unsigned count[NumRcvCounters];
 
-    // Tagless frames passed, which may or may not count in PASSED
+    // Slack for PASSED in the counter check. It stays 0, because tagless
+    // frames taken by TAKE_NO_SEQUENCE are now counted in PASSED exactly.
     longint unsigned tagless_passed;
+
+    // Sweeper visits left before a reset, reloaded by a committed pass
+    int unsigned remaining;
 
     function new();
       history_length = 32;
@@ -413,8 +421,9 @@ package omp_cls_ref_pkg;
 
     function void clear();
       take_any  = 1'b1;
-      recov_seq = '0;
+      recov_seq = 16'hFFFF;
       history   = '0;
+      remaining = 0;
       foreach (count[i]) count[i] = 0;
       tagless_passed = 0;
     endfunction
@@ -430,9 +439,17 @@ package omp_cls_ref_pkg;
     endfunction
 
     function void sequence_reset();
-      take_any = 1'b1;
-      history  = '0;
+      take_any  = 1'b1;
+      recov_seq = 16'hFFFF;
+      history   = '0;
       count[RcvResets]++;
+    endfunction
+
+    // One visit of the millisecond sweeper
+    function void sweep_visit();
+      if (reset_ms == 0 || take_any) return;
+      if (remaining > 1) remaining--;
+      else sequence_reset();
     endfunction
 
     // The algorithm on the committed state. With commit set, a pass is
@@ -447,6 +464,7 @@ package omp_cls_ref_pkg;
           take_any  = 1'b0;
           recov_seq = seq;
           history   = 32'd1;
+          remaining = reset_ms;
           count[RcvPassed]++;
         end
         return 1'b1;
@@ -463,6 +481,7 @@ package omp_cls_ref_pkg;
         end
         if (commit) begin
           history[-d] = 1'b1;
+          remaining = reset_ms;
           count[RcvOutOfOrder]++;
           count[RcvPassed]++;
         end
@@ -475,6 +494,7 @@ package omp_cls_ref_pkg;
         if (h < 32) shifted &= (32'd1 << h) - 1;
         history   = shifted | 32'd1;
         recov_seq = seq;
+        remaining = reset_ms;
         if (d != 1) count[RcvOutOfOrder]++;
         count[RcvPassed]++;
       end
@@ -488,19 +508,16 @@ package omp_cls_ref_pkg;
     bit preemptable;
     bit good;
     string label;
+    longint unsigned arrival_cycle;
     longint arrival_ns;
     longint header_cycle;
+    longint key_cycle;
 
     // Decision
     bit decided;
     bit hit;
     int unsigned handle;
     bit pass;
-    bit optional;
-    bit alt_pass;
-    bit alt_stream_valid;
-    logic [6:0] alt_stream;
-    logic [2:0] alt_prio;
     bit stream_valid;
     logic [6:0] stream;
     logic [2:0] prio;
@@ -524,14 +541,10 @@ package omp_cls_ref_pkg;
     frer_func frer[NumRecovery];
     logic [15:0] gen_seq[NumSeqGen];
     bit irq_blocked;
-    longint cam_margin_cycles;
-    longint gate_guard_ns;
 
     function new();
       foreach (gates[g]) gates[g] = new();
       foreach (frer[f]) frer[f] = new();
-      cam_margin_cycles = 6;
-      gate_guard_ns = 300;
       clear();
     endfunction
 
@@ -557,19 +570,22 @@ package omp_cls_ref_pkg;
       stream_count_max[handle][counter]++;
     endfunction
 
-    // A CAM word write; the test gives the cycle its ready was seen
-    function void cam_write(input int unsigned index, input cam_entry_t entry,
-                            input longint unsigned cycle);
-      cam_writes.push_back('{cycle: cycle, index: index, entry: entry});
+    // A CAM word write that completes in the given cycle
+    function void cam_write(input int unsigned index, input int unsigned word,
+                            input logic [31:0] value, input longint unsigned cycle);
+      cam_writes.push_back('{cycle: cycle, index: index, word: word, value: value});
     endfunction
 
-    // Entries as they stand at a cycle, including writes up to limit
-    function int lookup_at(input cls_hdr_t header, input longint limit);
+    // A key that enters the CAM in a write's cycle or later sees the new word
+    function int lookup_at(input cls_hdr_t header, input longint key_cycle);
       cam_entry_t table_now[NumStreams];
       table_now = cam;
-      foreach (cam_writes[i])
-      if (longint'(cam_writes[i].cycle) <= limit)
-        table_now[cam_writes[i].index] = cam_writes[i].entry;
+      foreach (cam_writes[i]) begin
+        int unsigned index;
+        index = cam_writes[i].index;
+        if (longint'(cam_writes[i].cycle) <= key_cycle)
+          table_now[index] = cam_apply(table_now[index], cam_writes[i].word, cam_writes[i].value);
+      end
       for (int i = 0; i < NumStreams; i++) begin
         if (table_now[i].valid && table_now[i].da == header.da &&
             (table_now[i].vlan_valid ? header.vlan_valid && table_now[i].vid == header.vid :
@@ -608,75 +624,37 @@ package omp_cls_ref_pkg;
       to_recovery = f.recov_enable;
     endfunction
 
-    // Decision at the header, in wire order. A frame whose CAM search may
-    // see either side of a write, or whose arrival lies within gate_guard_ns
-    // of a gate change, gets two outcomes and is not checked.
+    // Decision at the header, in wire order: the CAM as the frame's key saw
+    // it, and its gate at its arrival time
     function void decide(input cls_frame frame);
       cls_hdr_t header;
-      int sure;
-      int late;
+      int match;
       bit pass;
       bit to_recovery;
-      bit unused_recovery;
       filter_t f;
       header = parse_header(frame.data);
       frame.decided = 1'b1;
       frame.seq_valid = header.rtag_valid;
       frame.seq = header.rtag_valid ? header.seq : '0;
       frame.prio = header.pcp;
-      frame.alt_prio = header.pcp;
       frame.recov_pending = 1'b0;
-      sure = lookup_at(header, frame.header_cycle - cam_margin_cycles);
-      late = lookup_at(header, frame.header_cycle + cam_margin_cycles);
-      frame.optional = sure != late;
-      frame.hit = sure >= 0;
+      match = lookup_at(header, frame.key_cycle);
+      frame.hit = match >= 0;
       frame.stream_valid = frame.hit;
-      frame.stream = frame.hit ? 7'(sure) : '0;
-      frame.handle = frame.hit ? sure : 0;
-      frame.alt_stream_valid = late >= 0;
-      frame.alt_stream = late >= 0 ? 7'(late) : '0;
-      frame.alt_pass = 1'b1;
+      frame.stream = frame.hit ? 7'(match) : '0;
+      frame.handle = frame.hit ? match : 0;
       frame.pass = 1'b1;
-      if (frame.optional) begin
-        if (sure >= 0) begin
-          count_stream(sure, StreamMatching, 1'b1);
-          filter_decision(frame, sure, frame.arrival_ns, 1'b1, frame.pass, unused_recovery,
-                          frame.prio);
-        end
-        if (late >= 0) begin
-          count_stream(late, StreamMatching, 1'b1);
-          filter_decision(frame, late, frame.arrival_ns, 1'b1, frame.alt_pass, unused_recovery,
-                          frame.alt_prio);
-        end
-        return;
-      end
       if (!frame.hit) return;
-      count_stream(sure, StreamMatching, 1'b0);
-      f = filter[sure];
-      if (f.gate_enable && !blocked[sure] && gates[f.gate].state_at(
-              frame.arrival_ns - gate_guard_ns
-          ) != gates[f.gate].state_at(
-              frame.arrival_ns + gate_guard_ns
-          )) begin
-        frame.optional = 1'b1;
-        filter_decision(frame, sure, frame.arrival_ns - gate_guard_ns, 1'b1, frame.pass,
-                        unused_recovery, frame.prio);
-        filter_decision(frame, sure, frame.arrival_ns + gate_guard_ns, 1'b1, frame.alt_pass,
-                        unused_recovery, frame.alt_prio);
-        // Open either way: only the IPV is in doubt, and recovery still runs
-        if (!frame.pass || !frame.alt_pass) return;
-        pass = 1'b1;
-        to_recovery = f.recov_enable;
-      end else begin
-        filter_decision(frame, sure, frame.arrival_ns, 1'b0, pass, to_recovery, frame.prio);
-      end
+      count_stream(match, StreamMatching, 1'b0);
+      f = filter[match];
+      filter_decision(frame, match, frame.arrival_ns, 1'b0, pass, to_recovery, frame.prio);
       frame.pass = pass;
       if (to_recovery) begin
         frame.recov = f.recov;
         if (!header.rtag_valid) begin
           frer[frame.recov].count[RcvTagless]++;
           frame.pass = frer[frame.recov].take_no_sequence;
-          if (frame.pass) frer[frame.recov].tagless_passed++;
+          frame.recov_pending = frame.pass;
         end else begin
           frame.pass = frer[frame.recov].recover(header.seq, 1'b0, 1'b1);
           frame.recov_pending = frame.pass;
@@ -692,7 +670,7 @@ package omp_cls_ref_pkg;
       oversize = filter[frame.handle].max_sdu != 0 &&
           frame.data.size() > filter[frame.handle].max_sdu;
       if (frame.good && oversize) begin
-        count_stream(frame.handle, StreamSduDiscard, frame.optional);
+        count_stream(frame.handle, StreamSduDiscard, 1'b0);
         if (filter[frame.handle].block_oversize) begin
           blocked[frame.handle] = 1'b1;
           irq_blocked = 1'b1;
@@ -701,8 +679,11 @@ package omp_cls_ref_pkg;
         return;
       end
       if (frame.recov_pending && frame.good) begin
-        // Repeated check on the committed state, written only if it passes
-        if (!frer[frame.recov].recover(frame.seq, 1'b1, frame.preemptable)) begin
+        // A tagless frame taken by TAKE_NO_SEQUENCE counts as passed and
+        // leaves the state alone. Otherwise the check is repeated on the
+        // committed state, written if it passes and counted once if not.
+        if (!frame.seq_valid) frer[frame.recov].count[RcvPassed]++;
+        else if (!frer[frame.recov].recover(frame.seq, 1'b1, 1'b1)) begin
           if (frame.preemptable) frame.delivered = 1'b0;
         end
       end

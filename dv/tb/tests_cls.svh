@@ -4,7 +4,6 @@ typedef omp_cls_ref_pkg::cls_frame cls_frame_t;
 typedef omp_cls_ref_pkg::sg_entry_t cls_sg_entry_t;
 typedef omp_cls_ref_pkg::sg_state_t cls_sg_state_t;
 typedef omp_cls_ref_pkg::filter_t cls_filter_t;
-typedef omp_cls_ref_pkg::cam_entry_t cls_cam_entry_t;
 
 // A frame's header or end, in wire order
 typedef struct {
@@ -16,7 +15,6 @@ typedef struct {
 
 localparam int unsigned ClsRingSize = 65536;
 localparam logic [47:0] ClsSourceMac = 48'h02_00_00_00_00_AA;
-localparam longint ClsGateGuardNs = 300;
 localparam int unsigned ClsDrainCycles = 40_000;
 
 omp_cls_ref_pkg::cls_model cls_ref = new();
@@ -25,12 +23,30 @@ cls_frame_t cls_expect[2][$];
 bit cls_scoring;
 int unsigned cls_scored;
 int unsigned cls_delivered[2];
-int unsigned cls_unchecked;
+int unsigned cls_decided;
+int unsigned cls_checked;
+int unsigned cls_reset_lost;
 int unsigned cls_frame_number;
 longint cls_ns_ring[ClsRingSize];
+longint unsigned cls_express_keys[$];
 
-// PTP time the design saw at each edge, for arrival times
+// PTP time in each cycle, for arrival times
 always @(posedge clk) cls_ns_ring[cycle%ClsRingSize] = time_ns_count;
+
+// Cycle in which each CAM word write completes. The register block's stage
+// after it is not given as a number, so the table port is watched.
+longint unsigned cls_cam_done_cycle;
+int unsigned cls_cam_done_count;
+bit cls_cam_writing;
+`ifdef OMP_CLS_PROBE
+always @(posedge clk) begin
+  if (u_dut.u_ing_cls.cam_tbl_req_i.valid && u_dut.u_ing_cls.cam_tbl_req_i.write &&
+      u_dut.u_ing_cls.cam_tbl_rsp_o.ready) begin
+    cls_cam_done_cycle = cycle;
+    cls_cam_done_count++;
+  end
+end
+`endif
 
 // Frames
 
@@ -145,42 +161,62 @@ endfunction
 
 // Model and scoreboard
 
-// Decisions and ends in wire order, once the header's arrival is known
+// Cycle in which word i of an mPacket is on xgmii_rx_i with rx_ce_i high.
+// The link partner records the edge at which it drives the word.
+function automatic longint unsigned cls_taken_cycle(input rx_mpacket_t packet,
+                                                    input int unsigned index);
+  return longint'(packet.word_cycles[index]) + 1;
+endfunction
+
+// An express header in cycle h, resolved or still waiting
+function automatic bit cls_express_key_at(input longint unsigned h);
+  foreach (cls_express_keys[i]) if (cls_express_keys[i] == h) return 1'b1;
+  foreach (cls_events[i]) begin
+    if (cls_events[i].is_end || cls_events[i].frame.preemptable) continue;
+    if (cls_events[i].packet.word_cycles.size() <= cls_events[i].header_word) continue;
+    if (cls_taken_cycle(cls_events[i].packet, cls_events[i].header_word) + 3 == h) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+// Decisions and ends in wire order. The arrival is the PTP time two cycles
+// after the first data word is taken, and the header comes three cycles
+// after its completing word. A preemptable key waits a cycle behind an
+// express key of the same cycle.
 function automatic void cls_resolve();
   while (cls_events.size() != 0) begin
     cls_event_t event_now;
+    cls_frame_t frame;
     event_now = cls_events[0];
+    frame = event_now.frame;
     if (!event_now.is_end) begin
       if (event_now.packet.word_cycles.size() <= event_now.header_word) break;
-      if (cycle < event_now.packet.word_cycles[event_now.header_word] + 8) break;
-      event_now.frame.arrival_ns   = cls_ns_ring[(event_now.packet.word_cycles[2]+3)%ClsRingSize];
-      event_now.frame.header_cycle = event_now.packet.word_cycles[event_now.header_word] + 4;
-      cls_ref.decide(event_now.frame);
-      if (event_now.frame.optional) cls_unchecked++;
+      if (cycle < cls_taken_cycle(event_now.packet, event_now.header_word) + 7) break;
+      if (cls_cam_writing) break;
+      frame.arrival_cycle = cls_taken_cycle(event_now.packet, 2) + 2;
+      frame.arrival_ns = cls_ns_ring[frame.arrival_cycle%ClsRingSize];
+      frame.header_cycle = cls_taken_cycle(event_now.packet, event_now.header_word) + 3;
+      frame.key_cycle = frame.header_cycle;
+      if (frame.preemptable && cls_express_key_at(frame.header_cycle)) frame.key_cycle++;
+      if (!frame.preemptable) begin
+        cls_express_keys.push_back(frame.header_cycle);
+        if (cls_express_keys.size() > 8) void'(cls_express_keys.pop_front());
+      end
+      cls_ref.decide(frame);
+      cls_decided++;
     end else begin
-      cls_ref.finish(event_now.frame);
-      if (event_now.frame.delivered ||
-          (event_now.frame.optional && event_now.frame.alt_pass && event_now.frame.good))
-        cls_expect[event_now.frame.preemptable].push_back(event_now.frame);
+      cls_ref.finish(frame);
+      if (frame.delivered) cls_expect[frame.preemptable].push_back(frame);
+      else if (frame.decided) cls_checked++;
     end
     void'(cls_events.pop_front());
   end
 endfunction
 
-function automatic bit cls_required(input cls_frame_t frame);
-  return frame.delivered && (!frame.optional || frame.alt_pass);
-endfunction
-
-function automatic bit cls_fields_match(input cls_frame_t expect_frame, input rx_frame_t frame,
-                                        input bit alternative);
-  bit stream_valid;
-  logic [6:0] stream;
-  logic [2:0] prio;
-  stream_valid = alternative ? expect_frame.alt_stream_valid : expect_frame.stream_valid;
-  stream = alternative ? expect_frame.alt_stream : expect_frame.stream;
-  prio = alternative ? expect_frame.alt_prio : expect_frame.prio;
-  return frame.stream_valid == stream_valid && (!stream_valid || frame.stream == stream) &&
-      frame.prio == prio && frame.seq_valid == expect_frame.seq_valid &&
+function automatic bit cls_fields_match(input cls_frame_t expect_frame, input rx_frame_t frame);
+  return frame.stream_valid == expect_frame.stream_valid &&
+      (!expect_frame.stream_valid || frame.stream == expect_frame.stream) &&
+      frame.prio == expect_frame.prio && frame.seq_valid == expect_frame.seq_valid &&
       (!expect_frame.seq_valid || frame.seq == expect_frame.seq);
 endfunction
 
@@ -209,15 +245,12 @@ function automatic void cls_score(input rx_frame_t frame);
   end
   repeat (found) begin
     head = cls_expect[mac].pop_front();
-    if (cls_required(head)) tb_fail({head.label, " lost, ", what, " came in its place"});
+    tb_fail({head.label, " lost, ", what, " came in its place"});
   end
   head = cls_expect[mac].pop_front();
   cls_delivered[mac]++;
-  if (!cls_fields_match(
-          head, frame, 1'b0
-      ) && !(head.optional && cls_fields_match(
-          head, frame, 1'b1
-      ))) begin
+  cls_checked++;
+  if (!cls_fields_match(head, frame)) begin
     tb_fail($sformatf(
             "%s: stream_valid %0b stream %0d prio %0d seq_valid %0b seq %0d, expected %0b %0d %0d %0b %0d",
             head.label,
@@ -256,45 +289,58 @@ task automatic cls_setup(input omp_speed_e speed);
   apb_write(RegIngCtrl, 32'h0000_0800);
 endtask
 
-function automatic int unsigned cls_required_pending();
-  int unsigned count;
-  count = 0;
-  foreach (cls_expect[m, i]) if (cls_required(cls_expect[m][i])) count++;
-  return count;
-endfunction
-
 // Everything sent is through the model and the fabric
 task automatic cls_drain(input int unsigned timeout_cycles = ClsDrainCycles);
   int unsigned waited;
   rx_wait_source(timeout_cycles);
   waited = 0;
-  while ((cls_events.size() != 0 || cls_required_pending() != 0) && waited < timeout_cycles) begin
+  while ((cls_events.size() != 0 || cls_expect[0].size() != 0 || cls_expect[1].size() != 0) &&
+         waited < timeout_cycles) begin
     @(posedge clk);
     waited++;
   end
   wait_cycles(300);
   if (cls_events.size() != 0) tb_fail($sformatf("%0d frames never decided", cls_events.size()));
-  foreach (cls_expect[m, i]) begin
-    if (cls_required(cls_expect[m][i]))
-      tb_fail({cls_expect[m][i].label, " never reached the fabric"});
-  end
+  foreach (cls_expect[m, i]) tb_fail({cls_expect[m][i].label, " never reached the fabric"});
   cls_expect[0].delete();
   cls_expect[1].delete();
 endtask
 
 // Configuration, written to the design and the model
 
+// One CAM word. The model takes it from the cycle the write completes, and
+// the frames behind it wait for that cycle to be known.
+int unsigned cls_cam_stage = 0;
+
+task automatic cls_cam_word(input int unsigned index, input int unsigned word,
+                            input logic [31:0] value);
+  int unsigned done_before;
+  longint unsigned ready_cycle;
+  cls_cam_writing = 1'b1;
+  done_before = cls_cam_done_count;
+  apb_write(omp_cls_ref_pkg::cam_addr(index, word), value);
+  ready_cycle = cycle;
+`ifndef OMP_CLS_PROBE
+  tb_fail("the CAM write probe u_dut.u_ing_cls.cam_tbl_rsp_o is not compiled in (OMP_CLS_PROBE)");
+`endif
+  if (cls_cam_done_count != done_before + 1) begin
+    tb_fail($sformatf("CAM word %0d.%0d: %0d writes completed at the table port", index, word,
+                      cls_cam_done_count - done_before));
+  end else if (cls_cam_stage != ready_cycle - cls_cam_done_cycle) begin
+    cls_cam_stage = ready_cycle - cls_cam_done_cycle;
+    $display("CAM write: PREADY comes %0d cycle(s) after the cycle in which the write completes",
+             cls_cam_stage);
+  end
+  cls_ref.cam_write(index, word, value, cls_cam_done_cycle);
+  cls_cam_writing = 1'b0;
+endtask
+
 task automatic cls_cam(input int unsigned index, input logic [47:0] da, input bit vlan_valid,
                        input int unsigned vid, input bit valid = 1'b1);
-  cls_cam_entry_t entry;
-  entry = '{valid: 1'b0, da: da, vlan_valid: vlan_valid, vid: 12'(vid)};
-  apb_write(omp_cls_ref_pkg::cam_addr(index, 2), 32'd0);
-  cls_ref.cam_write(index, entry, cycle);
-  apb_write(omp_cls_ref_pkg::cam_addr(index, 0), da[47:16]);
-  apb_write(omp_cls_ref_pkg::cam_addr(index, 1), {16'd0, da[15:0]});
-  entry.valid = valid;
-  apb_write(omp_cls_ref_pkg::cam_addr(index, 2), {valid, 18'd0, vlan_valid, 12'(vid)});
-  cls_ref.cam_write(index, entry, cycle);
+  cls_cam_word(index, 2, 32'd0);
+  cls_cam_word(index, 0, da[47:16]);
+  cls_cam_word(index, 1, {16'd0, da[15:0]});
+  cls_cam_word(index, 2, {valid, 18'd0, vlan_valid, 12'(vid)});
 endtask
 
 task automatic cls_filter(input int unsigned handle, input int unsigned max_sdu = 0,
@@ -339,8 +385,8 @@ function automatic cls_sg_entry_t cls_entry(input bit open, input longint interv
 endfunction
 
 // Admin list and ConfigChange. The CCT read back must be the calculator's
-// answer for the request time, with or without the margin of the gate list
-// engine; the model then runs the list from it.
+// answer for the request time plus ConfigChangeMarginNs, for a request time
+// inside the write's access; the model then runs the list from it.
 task automatic cls_gate_list(input int unsigned gate, input cls_sg_entry_t entries[$],
                              input longint cycle_ns, input longint ext_ns, input longint base_ns,
                              output longint cct);
@@ -376,13 +422,9 @@ task automatic cls_gate_list(input int unsigned gate, input cls_sg_entry_t entri
   read_cct.sec[47:32] = word[15:0];
   cct = longint'(read_cct.sec) * NsPerSecond + longint'(read_cct.ns);
   matched = 1'b0;
-  for (int k = 0; k < 2; k++) begin
-    longint margin;
-    margin = k == 0 ? 0 : ConfigChangeMarginNs;
-    for (longint r = request_early; r <= request_late; r++) begin
-      candidate = omp_cls_ref_pkg::config_change_time(base_ns, cycle_ns, r + margin);
-      if (candidate == cct) matched = 1'b1;
-    end
+  for (longint r = request_early; r <= request_late; r++) begin
+    candidate = omp_cls_ref_pkg::config_change_time(base_ns, cycle_ns, r + ConfigChangeMarginNs);
+    if (candidate == cct) matched = 1'b1;
   end
   $display("stream gate %0d: config change requested at %0d to %0d ns, CCT %0d ns", gate,
            request_early, request_late, cct);
@@ -394,7 +436,8 @@ task automatic cls_gate_list(input int unsigned gate, input cls_sg_entry_t entri
             base_ns,
             cycle_ns
             ));
-    cct = omp_cls_ref_pkg::config_change_time(base_ns, cycle_ns, request_late);
+    cct = omp_cls_ref_pkg::config_change_time(base_ns, cycle_ns,
+                                              request_late + ConfigChangeMarginNs);
   end
   cls_ref.gates[gate].add_list(cct, base_ns, cycle_ns, ext_ns, entries);
 endtask
@@ -445,18 +488,7 @@ task automatic cls_check_recovery(input int unsigned func, input string when);
     reg_read(omp_cls_ref_pkg::rcv_counter_addr(func, c), value);
     expected_value = model.count[c];
     line = {line, $sformatf(" %s %0d", omp_cls_ref_pkg::rcv_counter_name(c), value)};
-    if (c == omp_cls_ref_pkg::RcvPassed) begin
-      // A tagless frame taken by TAKE_NO_SEQUENCE may count as passed
-      if (value < expected_value || value > expected_value + model.tagless_passed)
-        tb_fail($sformatf(
-                "%s: PASSED[%0d] is %0d, expected %0d to %0d",
-                when,
-                func,
-                value,
-                expected_value,
-                expected_value + model.tagless_passed
-                ));
-    end else if (value != expected_value) begin
+    if (value != expected_value) begin
       tb_fail($sformatf(
               "%s: %s[%0d] is %0d, expected %0d",
               when,
@@ -512,8 +544,14 @@ task automatic cls_finish(input int unsigned handles[$], input int unsigned func
   foreach (funcs[i]) cls_check_recovery(funcs[i], "at the end");
   if (u_rx_sink.error_count != 0)
     tb_fail($sformatf("%0d fabric protocol errors", u_rx_sink.error_count));
+  if (cls_checked + cls_reset_lost != cls_decided)
+    tb_fail($sformatf("%0d frames decided, %0d checked and %0d lost with a reset", cls_decided,
+                      cls_checked, cls_reset_lost));
   $display("classifier: %0d express and %0d preemptable frames delivered, %0d unchecked",
-           cls_delivered[0], cls_delivered[1], cls_unchecked);
+           cls_delivered[0], cls_delivered[1], cls_decided - cls_checked - cls_reset_lost);
+  if (cls_reset_lost != 0)
+    $display("classifier: %0d frames lost with a reset, none of them at the fabric after it",
+             cls_reset_lost);
 endtask
 
 // Arrival lead from pushing an mPacket to an idle source to its arrival time
@@ -603,7 +641,6 @@ task automatic test_cls_cam_rewrite();
     join
   end
   cls_finish(handles, funcs);
-  $display("cam rewrite: %0d frames in flight during a write", cls_unchecked);
 endtask
 
 // Oversize frames, with and without BLOCK_OVERSIZE
@@ -666,11 +703,6 @@ task automatic cls_gate_traffic(input int unsigned gate, input logic [47:0] da,
   longint at;
   for (int unsigned n = 0; n < frames; n++) begin
     at = from_ns + longint'(n) * (to_ns - from_ns) / frames + $urandom_range(400);
-    // Keep the checked arrivals away from gate changes
-    for (int tries = 0; tries < 20; tries++) begin
-      if (cls_ref.gates[gate].change_distance(at) > ClsGateGuardNs + 200) break;
-      at += 250;
-    end
     cls_wait_until(at);
     cls_frame_bytes(da, $urandom_range(1) ? 300 : -1, $urandom_range(7), -1, $urandom_range(200, 60
                     ), data);
@@ -777,7 +809,6 @@ task automatic test_cls_gates();
   cls_expect_irq(omp_cls_ref_pkg::IrqSgError, 1'b1, "refused change");
   cls_gate_traffic(2, ClsDaA, now_ns() + 1000, now_ns() + 2 * 15_000, 16);
   cls_finish(handles, funcs);
-  if (cls_unchecked > 40) tb_fail($sformatf("%0d frames too close to a change", cls_unchecked));
 endtask
 
 // One ConfigChange and nothing else, base +BASE_AHEAD ns ahead of now
@@ -1338,13 +1369,30 @@ task automatic test_cls_reset();
   while (u_rx_sink.frame_count < 10) @(posedge clk);
   wait_cycles($urandom_range(40, 5));
 
-  // Everything in flight is gone with the reset
+  // Frames that ended at the fabric before the reset are scored, and every
+  // other frame is gone with it
   cls_scoring = 1'b0;
-  for (int unsigned w = 0; w < 5; w++) cls_after_reset(w);
+  for (int unsigned w = 0; w < 5; w++) begin
+    cls_after_reset(w);
+    if (w == 0) begin
+      while (cls_scored < u_rx_sink.frames.size()) begin
+        cls_score(u_rx_sink.frames[cls_scored]);
+        cls_scored++;
+      end
+      foreach (cls_events[i]) begin
+        if (cls_events[i].is_end && cls_events[i].frame.decided) cls_reset_lost++;
+      end
+      cls_reset_lost += cls_expect[0].size() + cls_expect[1].size();
+    end
+  end
   u_rx_sink.ready_percent = 100;
+  if (cls_scored != u_rx_sink.frames.size())
+    tb_fail($sformatf("%0d frames reached the fabric after a reset",
+                      u_rx_sink.frames.size() - cls_scored));
   cls_events.delete();
   cls_expect[0].delete();
   cls_expect[1].delete();
+  cls_express_keys.delete();
   cls_ref.clear();
 
   // Reset values and undecoded words
@@ -1451,11 +1499,391 @@ task automatic test_cls_random();
   cls_finish(handles, funcs);
 endtask
 
+// Arrivals and keys placed to the cycle
+
+// An mPacket pushed to the idle link partner at the negative edge of cycle
+// push has its word n taken in cycle taken[n]
+typedef struct {
+  longint push;
+  longint taken[8];
+} cls_slot_t;
+
+// A gate edge frame with the outcome worked out from its list by hand
+typedef struct {
+  cls_frame_t frame;
+  longint arrival;
+  int offset;
+  string change;
+  bit pass;
+  logic [2:0] prio;
+} cls_edge_t;
+
+cls_edge_t cls_edges[$];
+
+// PTP time in a cycle from now on, while the time base runs without steps.
+// Called at a negative edge, where cycle and the time belong to one cycle.
+function automatic longint cls_ptp_in(input longint at_cycle);
+  return time_ns_count + (longint'(time_ps_frac) + (at_cycle - longint'(cycle)) *
+                          longint'(ClockPeriodPs)) / 1000;
+endfunction
+
+function automatic longint cls_cycles_in(input longint ns);
+  return longint'(cycle) + ns * 1000 / longint'(ClockPeriodPs);
+endfunction
+
+// The first slot whose first data word is taken in cycle first_data or later,
+// from the link partner's clock enable. Called at a negative edge.
+function automatic cls_slot_t cls_plan_slot(input longint first_data);
+  cls_slot_t slot;
+  longint edges[$];
+  longint c;
+  int unsigned sum;
+  int unsigned base;
+  sum = u_rx_source.accumulator;
+  c = cycle;
+  forever begin
+    sum += ce_step(u_rx_source.speed);
+    if (sum >= CeDenominator) begin
+      sum -= CeDenominator;
+      edges.push_back(c);
+      if (edges.size() >= 8 && edges[edges.size()-6] + 1 >= first_data) break;
+    end
+    c++;
+  end
+  base = edges.size() - 8;
+  slot.push = edges[base];
+  for (int n = 0; n < 8; n++) slot.taken[n] = edges[base+n] + 1;
+  return slot;
+endfunction
+
+task automatic cls_wait_negedge(input longint at_cycle);
+  @(negedge clk);
+  while (longint'(cycle) < at_cycle) @(negedge clk);
+  if (longint'(cycle) != at_cycle) tb_fail($sformatf("planned cycle %0d already passed", at_cycle));
+endtask
+
+// A frame pushed in its slot, one mPacket or two fragments
+task automatic cls_slot_send(input cls_slot_t slot, input byte unsigned data[$],
+                             input bit preemptable, input bit two_fragments,
+                             output cls_frame_t frame);
+  rx_mpacket_t packets[$];
+  int unsigned sizes[$];
+  cls_wait_negedge(slot.push);
+  if (u_rx_source.queue.size() != 0 || u_rx_source.words.size() != 0)
+    tb_fail($sformatf("link partner busy at the slot of cycle %0d", slot.push));
+  if (!preemptable) begin
+    frame = cls_express(data);
+  end else if (!two_fragments) begin
+    frame = cls_preemptable(data);
+  end else begin
+    sizes = '{64};
+    frame = cls_fragments(data, sizes, 1'b1, packets);
+    cls_push(packets[0], frame, 1'b1, 1'b0);
+    cls_push(packets[1], frame, 1'b0, 1'b1);
+  end
+endtask
+
+localparam logic [47:0] ClsDaEdge = 48'h02_00_5E_44_55_66;
+localparam int ClsEdgeVid = 77;
+localparam int ClsEdgePcp = 6;
+
+function automatic cls_sg_state_t cls_state(input bit open, input int ipv);
+  return '{open: open, ipv_valid: ipv >= 0, ipv: ipv < 0 ? 3'd0 : 3'(ipv)};
+endfunction
+
+// Frame of a gate edge, with the outcome of the state it must see
+task automatic cls_edge_frame(input cls_slot_t slot, input bit preemptable,
+                              input bit two_fragments, input int offset, input string change,
+                              input cls_sg_state_t state);
+  byte unsigned data[$];
+  cls_edge_t edge_case;
+  cls_frame_bytes(ClsDaEdge, ClsEdgeVid, ClsEdgePcp, -1, two_fragments ? 128 : 64, data);
+  cls_slot_send(slot, data, preemptable, two_fragments, edge_case.frame);
+  edge_case.arrival = slot.taken[2] + 2;
+  edge_case.offset = offset;
+  edge_case.change = {preemptable ? "preemptable " : "express ", change};
+  edge_case.pass = state.open;
+  edge_case.prio = state.ipv_valid ? state.ipv : 3'(ClsEdgePcp);
+  cls_edges.push_back(edge_case);
+endtask
+
+// One list whose every change has a frame arriving one cycle before, in the
+// cycle of, or one cycle after it: closed, open and a new IPV for each
+// offset, after the change at CCT
+localparam longint ClsEdgeSpacingNs = 2500;
+
+task automatic cls_edge_list(input int unsigned gate, input bit preemptable,
+                             input longint ext_ns);
+  cls_sg_state_t states[$];
+  string names[$];
+  int offsets[$];
+  cls_slot_t slots[$];
+  longint times[$];
+  cls_sg_entry_t entries[$];
+  longint cct;
+  int ipv;
+
+  @(negedge clk);
+  ipv = 2;
+  states.push_back(cls_state(1'b1, ipv));
+  names.push_back("change at CCT");
+  offsets.push_back(0);
+  for (int offset = -1; offset <= 1; offset++) begin
+    states.push_back(cls_state(1'b0, -1));
+    names.push_back("open to closed");
+    offsets.push_back(offset);
+    states.push_back(cls_state(1'b1, ipv));
+    names.push_back("closed to open");
+    offsets.push_back(offset);
+    ipv = ipv == 2 ? 5 : ipv == 5 ? -1 : 2;
+    states.push_back(cls_state(1'b1, ipv));
+    names.push_back("IPV change");
+    offsets.push_back(offset);
+  end
+
+  // Slots first, then each change time from its frame's arrival
+  foreach (states[j]) begin
+    longint arrival;
+    longint first_data;
+    first_data = j == 0 ? cls_cycles_in(32_000) :
+        slots[j-1].taken[2] + ClsEdgeSpacingNs * 1000 / longint'(ClockPeriodPs);
+    slots.push_back(cls_plan_slot(first_data));
+    arrival = slots[j].taken[2] + 2;
+    times.push_back(cls_ptp_in(arrival - offsets[j]));
+  end
+  foreach (states[j]) begin
+    longint interval;
+    interval = j + 1 < states.size() ? times[j+1] - times[j] : 3000;
+    entries.push_back(cls_entry(states[j].open, interval,
+                                states[j].ipv_valid ? int'(states[j].ipv) : -1));
+  end
+  cls_gate_list(gate, entries, times[$] + 3000 - times[0], ext_ns, times[0], cct);
+  if (cct != times[0]) tb_fail($sformatf("CCT %0d for a base %0d in the future", cct, times[0]));
+
+  foreach (states[j]) begin
+    cls_edge_frame(slots[j], preemptable, preemptable && j % 2, offsets[j], names[j],
+                   offsets[j] < 0 ? states[j-1] : states[j]);
+  end
+  wait_cycles(2000);
+endtask
+
+// A chain of lists, each ConfigChange landing inside the extension window
+// after an old cycle start. The start is skipped, so the gate stays closed
+// from it to CCT, and opens at CCT with the new list's IPV. Every start and
+// every CCT has a frame one cycle before, in the cycle of, or after it.
+localparam longint ClsEdgeCycleNs = 26_000;
+localparam longint ClsEdgeClosedNs = 2000;
+
+task automatic cls_edge_chain(input int unsigned gate, input longint ext_ns);
+  cls_slot_t cct_slot;
+  cls_slot_t start_slot;
+  cls_slot_t next_slot;
+  longint cct_time;
+  longint start_time;
+  longint next_time;
+  longint cct;
+  int offset;
+  int link_offset;
+  bit preemptable;
+  cls_sg_state_t open_state;
+  cls_sg_state_t closed_state;
+  cls_sg_entry_t entries[$];
+  int unsigned occupancy;
+  occupancy = 26 * ce_period_cycles(u_rx_source.speed);
+  closed_state = cls_state(1'b0, -1);
+
+  // The first CCT follows the lists before, so its frame comes in its cycle
+  @(negedge clk);
+  cct_slot = cls_plan_slot(cls_cycles_in(32_000));
+  offset = 0;
+  cct_time = cls_ptp_in(cct_slot.taken[2] + 2);
+  for (int k = 0; k <= 6; k++) begin
+    preemptable = k % 2;
+    link_offset = k / 2 - 1;
+    open_state = cls_state(1'b1, 3 + k % 2);
+
+    // The start that the next change skips, and that change's CCT
+    @(negedge clk);
+    start_slot =
+        cls_plan_slot(cct_slot.taken[2] + ClsEdgeCycleNs * 1000 / longint'(ClockPeriodPs));
+    start_time = cls_ptp_in(start_slot.taken[2] + 2 - link_offset);
+    next_slot = cls_plan_slot(start_slot.taken[2] + longint'(occupancy));
+    next_time = cls_ptp_in(next_slot.taken[2] + 2 - link_offset);
+    if (k < 6 && (next_time <= start_time || next_time - start_time > ext_ns))
+      tb_fail($sformatf("CCT %0d outside the extension window after %0d", next_time, start_time));
+
+    entries = '{
+        cls_entry(1'b1, start_time - cct_time - ClsEdgeClosedNs, 3 + k % 2),
+        cls_entry(1'b0, ClsEdgeClosedNs)
+    };
+    cls_gate_list(gate, entries, start_time - cct_time, ext_ns, cct_time, cct);
+    if (cct != cct_time) tb_fail($sformatf("CCT %0d for a base %0d in the future", cct, cct_time));
+    cls_edge_frame(cct_slot, preemptable, 1'b0, offset, "change at CCT after an extension",
+                   offset < 0 ? closed_state : open_state);
+    if (k == 6) break;
+
+    // The next list must be requested while this one runs
+    while (now_ns() < cct_time + 200) @(posedge clk);
+    cct_slot = next_slot;
+    cct_time = next_time;
+    offset = link_offset;
+    fork
+      automatic cls_slot_t slot = start_slot;
+      automatic bit on_preempt = preemptable;
+      automatic int slot_offset = link_offset;
+      cls_edge_frame(slot, on_preempt, 1'b0, slot_offset, "cycle start skipped", closed_state);
+    join_none
+    wait_cycles(1);
+  end
+  wait fork;
+  wait_cycles(2000);
+endtask
+
+// Frames at gate changes, to the cycle
+task automatic test_cls_gate_edge();
+  int unsigned handles[$];
+  int unsigned funcs[$];
+  int unsigned gate;
+  int unsigned counts[string];
+  cls_setup(tx_speed_arg());
+  gate = 9;
+  cls_cam(70, ClsDaEdge, 1'b1, ClsEdgeVid);
+  cls_filter(70, 0, 1'b0, gate);
+  handles = '{70};
+  cls_edges.delete();
+  cls_gate_admin(gate, 1'b1, 1'b0, 1);
+  cls_edge_list(gate, 1'b0, 3000);
+  cls_edge_list(gate, 1'b1, 3000);
+  cls_edge_chain(gate, 3000);
+  cls_finish(handles, funcs);
+
+  foreach (cls_edges[i]) begin
+    cls_edge_t edge_case;
+    string what;
+    edge_case = cls_edges[i];
+    what = $sformatf("%s, arrival %0d cycle from the change", edge_case.change, edge_case.offset);
+    if (edge_case.frame.arrival_cycle != edge_case.arrival)
+      tb_fail($sformatf("%s: arrival in cycle %0d, planned %0d", what,
+                        edge_case.frame.arrival_cycle, edge_case.arrival));
+    if (edge_case.frame.pass != edge_case.pass ||
+        (edge_case.pass && edge_case.frame.prio != edge_case.prio))
+      tb_fail($sformatf("model: %s gives pass %0b prio %0d, worked by hand %0b %0d", what,
+                        edge_case.frame.pass, edge_case.frame.prio, edge_case.pass,
+                        edge_case.prio));
+    $display("gate edge: %s, arrival %0d ns: pass %0b prio %0d", what, edge_case.frame.arrival_ns,
+             edge_case.pass, edge_case.prio);
+    counts[edge_case.change]++;
+  end
+  foreach (counts[change]) $display("gate edge: %0d frames at %s", counts[change], change);
+endtask
+
+// Keys one cycle before, in the cycle of, and one cycle after a CAM word
+// write. The write turns entry 20 on or off, or moves its address, and entry
+// 30 catches the frames that miss it.
+task automatic test_cls_cam_edge();
+  int unsigned handles[$];
+  int unsigned funcs[$];
+  byte unsigned data[$];
+  longint start;
+  longint latency;
+  logic [31:0] vlan_word;
+  logic [15:0] da_low;
+  int unsigned seq;
+  cls_setup(tx_speed_arg());
+  cls_cam(20, ClsDaA, 1'b1, 10);
+  cls_cam(30, ClsDaA, 1'b1, 10);
+  cls_filter(20);
+  cls_filter(30);
+  handles = '{20, 30};
+  vlan_word = {1'b1, 18'd0, 1'b1, 12'd10};
+  da_low = ClsDaA[15:0];
+  seq = 0;
+
+  // Cycles from a write started at a negative edge to the cycle it completes
+  @(negedge clk);
+  start = cycle;
+  cls_cam_word(100, 0, 32'h0);
+  latency = longint'(cls_cam_done_cycle) - start;
+
+  for (int unsigned mac = 0; mac < 2; mac++) begin
+    for (int unsigned word = 1; word <= 2; word++) begin
+      for (int offset = -1; offset <= 1; offset++) begin
+        bit done;
+        done = 1'b0;
+        for (int tries = 0; tries < 8 && !done; tries++) begin
+          cls_slot_t slot;
+          longint key;
+          longint write_at;
+          logic [31:0] value;
+          cls_frame_t frame;
+          int expected_stream;
+          int seen_offset;
+          bit hit_after;
+          int unsigned waited;
+          // The other word of entry 20 matches
+          if (word == 1 && !vlan_word[31]) begin
+            vlan_word[31] = 1'b1;
+            cls_cam_word(20, 2, vlan_word);
+          end
+          if (word == 2 && da_low != ClsDaA[15:0]) begin
+            da_low = ClsDaA[15:0];
+            cls_cam_word(20, 1, {16'd0, da_low});
+          end
+          if (word == 2) vlan_word[31] = !vlan_word[31];
+          else da_low = da_low == ClsDaA[15:0] ? ClsDaA[15:0] ^ 16'h0F0F : ClsDaA[15:0];
+          value = word == 2 ? vlan_word : {16'd0, da_low};
+          hit_after = word == 2 ? vlan_word[31] : da_low == ClsDaA[15:0];
+
+          cls_frame_bytes(ClsDaA, 10, 3, seq++, 64, data);
+          while (u_rx_source.busy()) @(posedge clk);
+          @(negedge clk);
+          slot = cls_plan_slot(longint'(cycle) + 40 + latency);
+          key = slot.taken[cls_header_word(data)] + 3;
+          write_at = key - offset - latency;
+          fork
+            cls_slot_send(slot, data, mac == 1, 1'b0, frame);
+            begin
+              cls_wait_negedge(write_at);
+              cls_cam_word(20, word, value);
+            end
+          join
+          waited = 0;
+          while (!frame.decided && waited < 5000) begin
+            @(posedge clk);
+            waited++;
+          end
+          if (!frame.decided) begin
+            tb_fail($sformatf("%s never decided", frame.label));
+            break;
+          end
+          seen_offset = int'(frame.key_cycle - longint'(cls_cam_done_cycle));
+          expected_stream = seen_offset >= 0 ? (hit_after ? 20 : 30) : (hit_after ? 30 : 20);
+          if (frame.stream != 7'(expected_stream))
+            tb_fail($sformatf(
+                    "model: key %0d cycle from the write gives stream %0d, worked by hand %0d",
+                    seen_offset, frame.stream, expected_stream));
+          $display("cam edge: %s key in cycle %0d, CAM word %0d written in cycle %0d (%0d): %s",
+                   mac ? "preemptable" : "express", frame.key_cycle, word, cls_cam_done_cycle,
+                   seen_offset, $sformatf("%s word, stream %0d", seen_offset >= 0 ? "new" : "old",
+                                          expected_stream));
+          done = seen_offset == offset;
+        end
+        if (!done)
+          tb_fail($sformatf("no key placed %0d cycle from a write of CAM word %0d on MAC %0d",
+                            offset, word, mac));
+      end
+    end
+  end
+  cls_finish(handles, funcs);
+endtask
+
 task automatic run_cls_test(input string name, output bit found);
   found = 1'b1;
   if (name.substr(0, 8) == "cls_ident") test_cls_ident();
   else if (name.substr(0, 14) == "cls_cam_rewrite") test_cls_cam_rewrite();
   else if (name.substr(0, 10) == "cls_max_sdu") test_cls_max_sdu();
+  else if (name.substr(0, 12) == "cls_gate_edge") test_cls_gate_edge();
+  else if (name.substr(0, 11) == "cls_cam_edge") test_cls_cam_edge();
   else if (name.substr(0, 19) == "cls_gate_change_only") test_cls_gate_change_only();
   else if (name.substr(0, 8) == "cls_gates") test_cls_gates();
   else if (name.substr(0, 17) == "cls_closed_invalid") test_cls_closed_invalid();
