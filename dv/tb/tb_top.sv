@@ -1054,6 +1054,7 @@ module tb_top;
   `include "tests_rx.svh"
   `include "tests_cls.svh"
   `include "tests_frer.svh"
+  `include "tests_sys.svh"
   `include "tests_regs.svh"
 
   initial begin : main
@@ -1075,6 +1076,7 @@ module tb_top;
     if (!found) run_rx_test(test_name, found);
     if (!found) run_cls_test(test_name, found);
     if (!found) run_frer_test(test_name, found);
+    if (!found) run_sys_test(test_name, found);
     if (!found) run_regs_test(test_name, found);
     if (!found) $fatal(1, "unknown test %s", test_name);
 

@@ -2,7 +2,7 @@
 # trailing "# KNOWN: <reason>" marks a known failure.
 
 TOP_BUILD  := $(BUILD)/top
-TOP_LISTS  := dv/tests/list_tx.txt dv/tests/list_gcl.txt dv/tests/list_cc.txt dv/tests/list_rx.txt dv/tests/list_cls.txt dv/tests/list_frer.txt dv/tests/list_regs.txt
+TOP_LISTS  := dv/tests/list_tx.txt dv/tests/list_gcl.txt dv/tests/list_cc.txt dv/tests/list_rx.txt dv/tests/list_cls.txt dv/tests/list_frer.txt dv/tests/list_sys.txt dv/tests/list_regs.txt
 TB_F       := dv/tb/tb_files.f
 PYTHON     ?= python3
 TOP_TESTS   = $(shell sed -e 's/\#.*//' $(wildcard $(TOP_LISTS)) | awk 'NF {print $$1}')
