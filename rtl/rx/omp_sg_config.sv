@@ -7,7 +7,8 @@
 // the calculator for the cycle start at or before the reference (or ahead of
 // a pending change's extension window), walks the operational list from there
 // to the entry in force and stages that entry as the instance's next event,
-// due at once.
+// due at once. A restart that the calculator answers with an error stops the
+// list instead, and is counted like a refusal.
 module omp_sg_config
   import omp_pkg::*;
   import omp_sg_pkg::*;
@@ -68,7 +69,8 @@ module omp_sg_config
     StRsData,
     StRsAdd,
     StRsJudge,
-    StRsStage
+    StRsStage,
+    StRsStop
   } state_e;
 
   state_e                          state_q;
@@ -212,6 +214,7 @@ module omp_sg_config
         StCfgInstall: cmd_o.op = CmdPend;
         StRsDecide:   cmd_o.op = ref_past_cct ? CmdSwap : CmdNone;
         StRsStage:    cmd_o.op = CmdStage;
+        StRsStop:     cmd_o.op = inst_i[gate_q].run ? CmdStop : CmdNone;
         default:      ;
       endcase
     end
@@ -227,7 +230,8 @@ module omp_sg_config
     assign queued_o[g] = change_q[g] || (!restarting && (state_q != StIdle) && (gate_q == GateWidth'(g)));
   end
 
-  assign refused_o = (state_q == StRefuse);
+  // A stopped restart counts like a refusal
+  assign refused_o = (state_q == StRefuse) || (cmd_o.op == CmdStop);
   assign refused_gate_o = gate_q;
 
   // Control
@@ -345,10 +349,18 @@ module omp_sg_config
         StRsSwap: begin
           state_q <= (inst_i[gate_q].oper.len != '0) ? StRsCalc : StIdle;
         end
+        // An error after a further step belongs to the old reference, and
+        // the restart that the step queued decides again
         StRsCalc: begin
           if (cc_rsp_i.ready) begin
             index_q <= '0;
-            state_q <= cc_rsp_i.error ? StIdle : StRsCycle;
+            if (!cc_rsp_i.error) begin
+              state_q <= StRsCycle;
+            end else if (restart_q[gate_q] || time_step_i) begin
+              state_q <= StIdle;
+            end else begin
+              state_q <= StRsStop;
+            end
           end
         end
         StRsCycle: begin
@@ -380,7 +392,7 @@ module omp_sg_config
             state_q <= StRsRead;
           end
         end
-        StRsStage: begin
+        StRsStage, StRsStop: begin
           if (!admin_i[gate_q].enable || instance_idle) begin
             state_q <= StIdle;
           end
@@ -516,6 +528,10 @@ module omp_sg_config
   copy_to_free_bank_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ram_req_o && ram_we_o |-> !inst_i[gate_q].pend);
+  restart_error_stops_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == StRsCalc && cc_rsp_i.ready && cc_rsp_i.error
+      |=> state_q == StRsStop || restart_q[gate_q] || !admin_i[gate_q].enable);
   copy_bounded_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ram_req_o && ram_we_o |-> index_q < SgLenWidth'(MaxLen));

@@ -53,7 +53,8 @@ package omp_sg_pkg;
     CmdPend  = 3'd1,
     CmdSwap  = 3'd2,
     CmdStage = 3'd3,
-    CmdDrop  = 3'd4
+    CmdDrop  = 3'd4,
+    CmdStop  = 3'd5
   } omp_sg_cmd_e;
 
   typedef struct packed {

@@ -362,6 +362,12 @@ module omp_sg_update
           pend_q[cmd_i.gate]      <= 1'b0;
           chg_ready_q[cmd_i.gate] <= 1'b0;
         end
+        // A pending change stays and is fetched again, now as a first list
+        CmdStop: begin
+          run_q[cmd_i.gate]       <= 1'b0;
+          nxt_valid_q[cmd_i.gate] <= 1'b0;
+          chg_ready_q[cmd_i.gate] <= 1'b0;
+        end
         default: ;
       endcase
 
@@ -455,6 +461,9 @@ module omp_sg_update
   change_only_when_pending_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s2_valid_q && chg_ready_q[act_gate] |-> pend_q[act_gate]);
+  stopped_has_no_event_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cmd_i.op == CmdStop |=> !run_q[$past(cmd_i.gate)] && !nxt_valid_q[$past(cmd_i.gate)]);
   dropped_change_keeps_event_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cmd_i.op == CmdDrop && run_q[cmd_i.gate] && oper_q[cmd_i.gate].len != '0

@@ -21,6 +21,9 @@ module tb_stream_gate;
   // A restarted instance first applies the entry in force when its own
   // restart began, which lies at most this far back
   localparam longint RestartLagNs = 1500;
+  // A step of this many seconds puts every base more than 2^64 ns away, past
+  // what the calculator takes
+  localparam longint FarSec = 64'd20_000_000_000;
 
   // Register words of instance g, byte offsets
   localparam int unsigned OffCtrl = 'h00;
@@ -94,13 +97,24 @@ module tb_stream_gate;
     return longint'(t.sec) * Billion + longint'(t.ns);
   endfunction
 
+  // The design's time runs far_sec seconds ahead of the model's, which lets
+  // a step go further than a nanosecond count can hold
+  longint far_sec;
+
+  function automatic omp_time_t to_dut(longint ns, longint seconds);
+    omp_time_t t;
+    t = to_time(ns);
+    t.sec = t.sec + 48'(seconds);
+    return t;
+  endfunction
+
   always @(posedge clk) begin
     elapsed_ps  <= elapsed_ps + ClockPs;
     cycle_count <= cycle_count + 1;
   end
 
   assign now_ns   = base_ns + elapsed_ps / 1000;
-  assign ptp_time = to_time(now_ns);
+  assign ptp_time = to_dut(now_ns, far_sec);
 
   // Watchdog
   int unsigned errors;
@@ -122,6 +136,8 @@ module tb_stream_gate;
     longint   cycle;
     longint   ext;
     longint   base;
+    longint   base_far;     // seconds the base lies ahead in the design's time
+    bit       stop;         // a restart stopped the list, admin state from cct
     longint   pend_at;      // old cycle starts before this ran
     longint   amb_from;     // from here to the CCT the old list may or may not skip
     bit [4:0] gate[Depth];
@@ -136,6 +152,7 @@ module tb_stream_gate;
     longint   cycle;
     longint   ext;
     longint   base;
+    longint   base_far;
     bit [4:0] list_gate[Depth];
     longint   list_iv[Depth];
     bit       cir;
@@ -150,6 +167,7 @@ module tb_stream_gate;
   // SG_CCT shows the latest change that became pending, also one that a
   // refused replacement dropped
   longint cct_reg     [NumGates];
+  longint cct_far     [NumGates];
   // Arrivals whose state a replacement made undefined in the model
   longint amb_lo      [NumGates] [$];
   longint amb_hi      [NumGates] [$];
@@ -168,11 +186,11 @@ module tb_stream_gate;
     end
     if (e < 0) return;
     start = epochs[g][e].cct;
-    if (epochs[g][e].len == 0) return;
+    if (epochs[g][e].len == 0 || epochs[g][e].stop) return;
     cyc = epochs[g][e].cycle;
     s   = epochs[g][e].cct + ((t - epochs[g][e].cct) / cyc) * cyc;
     off = t - s;
-    if (e + 1 < epochs[g].size()) begin
+    if (e + 1 < epochs[g].size() && !epochs[g][e+1].stop) begin
       // Old cycle starts within the extension before the next CCT are skipped
       skip_from = epochs[g][e+1].cct - epochs[g][e].ext;
       if (skip_from < epochs[g][e+1].pend_at) skip_from = epochs[g][e+1].pend_at;
@@ -204,8 +222,9 @@ module tb_stream_gate;
   task automatic dump(int g);
     $display("admin %05b enable %0b ext %0d", adm[g].gate, adm[g].enable, adm[g].ext);
     for (int k = 0; k < epochs[g].size(); k++) begin
-      $display("epoch %0d: cct %0d base %0d len %0d cycle %0d ext %0d", k, epochs[g][k].cct,
-               epochs[g][k].base, epochs[g][k].len, epochs[g][k].cycle, epochs[g][k].ext);
+      $display("epoch %0d: cct %0d base %0d len %0d cycle %0d ext %0d stop %0b", k,
+               epochs[g][k].cct, epochs[g][k].base, epochs[g][k].len, epochs[g][k].cycle,
+               epochs[g][k].ext, epochs[g][k].stop);
       for (int j = 0; j < epochs[g][k].len; j++)
       $display("   %05b %0d", epochs[g][k].gate[j], epochs[g][k].iv[j]);
     end
@@ -446,7 +465,7 @@ module tb_stream_gate;
     x.state = state;
     lookup.valid = 1'b1;
     lookup.gate = 4'(g);
-    lookup.arrival = to_time(arrival);
+    lookup.arrival = to_dut(arrival, far_sec);
     pending_q.push_back(x);
   endtask
 
@@ -551,8 +570,8 @@ module tb_stream_gate;
     wr(reg_addr(g, OffCycle), 32'(adm[g].cycle));
     wr(reg_addr(g, OffExt), 32'(adm[g].ext));
     wr(reg_addr(g, OffBaseNs), 32'(adm[g].base % Billion));
-    wr(reg_addr(g, OffBaseLo), 32'(adm[g].base / Billion));
-    wr(reg_addr(g, OffBaseHi), 32'((adm[g].base / Billion) >> 32));
+    wr(reg_addr(g, OffBaseLo), 32'(adm[g].base / Billion + adm[g].base_far));
+    wr(reg_addr(g, OffBaseHi), 32'((adm[g].base / Billion + adm[g].base_far) >> 32));
     for (int j = 0; j < adm[g].len && j < Depth; j++) begin
       wr(admin_entry(g, j, 0), gate_bits(adm[g].list_gate[j]) | 32'hFFFF_FF00);
       wr(admin_entry(g, j, 1), 32'(adm[g].list_iv[j]));
@@ -586,6 +605,7 @@ module tb_stream_gate;
       default: ;
     endcase
     adm[g].ext = ($urandom_range(1) == 0) ? 0 : longint'($urandom_range(2 * int'(adm[g].cycle)));
+    adm[g].base_far = 0;
     if (base_future) adm[g].base = now_ns + Margin + longint'($urandom_range(40_000, 25_000));
     else adm[g].base = now_ns - longint'($urandom_range(20_000_000, 2_000));
     if (make_bad) begin
@@ -674,7 +694,9 @@ module tb_stream_gate;
       // start in that time and in the extension window may run or be skipped.
       ep.pend_at = now_ns + 100;
       ep.amb_from = longint'(1) << 62;
-      if (epochs[g].size() > 0 && epochs[g][$].len > 0) begin
+      ep.base_far = 0;
+      ep.stop = 0;
+      if (epochs[g].size() > 0 && epochs[g][$].len > 0 && !epochs[g][$].stop) begin
         longint lo, first;
         lo = cct - epochs[g][$].ext;
         if (lo < request_time[g] - 100) lo = request_time[g] - 100;
@@ -694,6 +716,7 @@ module tb_stream_gate;
       end
       epochs[g].push_back(ep);
       cct_reg[g]   = cct;
+      cct_far[g]   = 0;
       requested[g] = 1'b0;
     end
   endtask
@@ -743,12 +766,14 @@ module tb_stream_gate;
       adm[g].cycle      = 0;
       adm[g].ext        = 0;
       adm[g].base       = 0;
+      adm[g].base_far   = 0;
       adm[g].cir        = 0;
       adm[g].refusals   = 0;
       epochs[g].delete();
       amb_lo[g].delete();
       amb_hi[g].delete();
       cct_reg[g] = 0;
+      cct_far[g] = 0;
       requested[g] = 0;
       in_restart[g] = 0;
     end
@@ -788,8 +813,10 @@ module tb_stream_gate;
     expect_rd(reg_addr(g, OffCycle), 32'(adm[g].cycle), "SG_ADMIN_CYCLE_TIME");
     expect_rd(reg_addr(g, OffExt), 32'(adm[g].ext), "SG_ADMIN_CYCLE_EXT");
     expect_rd(reg_addr(g, OffBaseNs), 32'(adm[g].base % Billion), "SG_ADMIN_BASE_NS");
-    expect_rd(reg_addr(g, OffBaseLo), 32'(adm[g].base / Billion), "SG_ADMIN_BASE_SEC_LO");
-    expect_rd(reg_addr(g, OffBaseHi), 32'((adm[g].base / Billion) >> 32), "SG_ADMIN_BASE_SEC_HI");
+    expect_rd(reg_addr(g, OffBaseLo), 32'(adm[g].base / Billion + adm[g].base_far),
+              "SG_ADMIN_BASE_SEC_LO");
+    expect_rd(reg_addr(g, OffBaseHi), 32'((adm[g].base / Billion + adm[g].base_far) >> 32),
+              "SG_ADMIN_BASE_SEC_HI");
     for (int j = 0; j < adm[g].len && j < Depth; j++) begin
       expect_rd(admin_entry(g, j, 0), gate_bits(adm[g].list_gate[j]), "admin entry");
       expect_rd(admin_entry(g, j, 1), 32'(adm[g].list_iv[j]), "admin interval");
@@ -807,10 +834,13 @@ module tb_stream_gate;
     expect_rd(reg_addr(g, OffOperLen + 4), 32'(ep.cycle), "SG_OPER_CYCLE_TIME");
     expect_rd(reg_addr(g, OffOperLen + 8), 32'(ep.ext), "SG_OPER_CYCLE_EXT");
     expect_rd(reg_addr(g, OffOperLen + 12), 32'(ep.base % Billion), "SG_OPER_BASE_NS");
-    expect_rd(reg_addr(g, OffOperLen + 16), 32'(ep.base / Billion), "SG_OPER_BASE_SEC_LO");
-    expect_rd(reg_addr(g, OffOperLen + 20), 32'((ep.base / Billion) >> 32), "SG_OPER_BASE_SEC_HI");
-    expect_rd(reg_addr(g, OffCctLo), 32'(cct_reg[g] / Billion), "SG_CCT_SEC_LO");
-    expect_rd(reg_addr(g, OffCctHi), 32'((cct_reg[g] / Billion) >> 32), "SG_CCT_SEC_HI");
+    expect_rd(reg_addr(g, OffOperLen + 16), 32'(ep.base / Billion + ep.base_far),
+              "SG_OPER_BASE_SEC_LO");
+    expect_rd(reg_addr(g, OffOperLen + 20), 32'((ep.base / Billion + ep.base_far) >> 32),
+              "SG_OPER_BASE_SEC_HI");
+    expect_rd(reg_addr(g, OffCctLo), 32'(cct_reg[g] / Billion + cct_far[g]), "SG_CCT_SEC_LO");
+    expect_rd(reg_addr(g, OffCctHi), 32'((cct_reg[g] / Billion + cct_far[g]) >> 32),
+              "SG_CCT_SEC_HI");
     rd(reg_addr(g, OffStatus), status);
     if (status[0]) fail($sformatf("gate %0d: CONFIG_PENDING after CCT", g));
     for (int j = 0; j < ep.len; j++) begin
@@ -919,7 +949,7 @@ module tb_stream_gate;
     n = 0;
     for (int g = 0; g < NumGates; g++) begin
       for (int i = 0; i < epochs[g].size(); i++) begin
-        if (epochs[g][i].cct > lo && epochs[g][i].cct <= hi) n++;
+        if (epochs[g][i].cct > lo && epochs[g][i].cct <= hi && !epochs[g][i].stop) n++;
       end
     end
     return n;
@@ -930,7 +960,7 @@ module tb_stream_gate;
     latest = 0;
     for (int g = 0; g < NumGates; g++) begin
       for (int i = 0; i < epochs[g].size(); i++) begin
-        if (epochs[g][i].cct > latest) latest = epochs[g][i].cct;
+        if (epochs[g][i].cct > latest && !epochs[g][i].stop) latest = epochs[g][i].cct;
       end
     end
     return latest;
@@ -1221,6 +1251,211 @@ module tb_stream_gate;
     lookups_on = 1;
   endtask
 
+  // Steps too far for the calculator
+  task automatic start_list(int g);
+    do random_list(g, 0, 0, 0); while (!list_ok(g) || adm[g].len == 0);
+    adm[g].enable = 1'b1;
+    write_admin(g);
+    request_change(g);
+  endtask
+
+  function automatic bit runs_list(int g);
+    return adm[g].enable && epochs[g].size() > 0 && epochs[g][$].cct <= now_ns
+        && epochs[g][$].len > 0 && !epochs[g][$].stop;
+  endfunction
+
+  task automatic model_stop(int g, longint at);
+    epoch_t ep;
+    ep = epochs[g][$];
+    ep.cct = at;
+    ep.stop = 1;
+    epochs[g].push_back(ep);
+    adm[g].refusals++;
+  endtask
+
+  // The instances that the step restarts again are the ones held and not
+  // being stopped in the cycle of the step
+  task automatic far_step(longint seconds, output bit again[NumGates]);
+    @(negedge clk);
+    $display("%0d ns: step by %0d s", now_ns, seconds);
+    far_sec = far_sec + seconds;
+    repeat (4) @(negedge clk);
+    time_step = 1'b1;
+    for (int g = 0; g < NumGates; g++) begin
+      again[g] = u_dut.hold[g] && !(u_dut.cmd.op == omp_sg_pkg::CmdStop && u_dut.cmd.gate == g);
+    end
+    @(negedge clk);
+    time_step = 1'b0;
+  endtask
+
+  task automatic check_stops(int errors_before, int want, string what);
+    logic [31:0] errs;
+    if (error_events - errors_before != want)
+      fail($sformatf("%s: %0d config_error events, want %0d", what, error_events - errors_before,
+                     want));
+    for (int g = 0; g < NumGates; g++) begin
+      rd(reg_addr(g, OffErrors), errs);
+      if (errs != 32'(adm[g].refusals))
+        fail($sformatf("%s: gate %0d counts %0d errors, want %0d", what, g, errs,
+                       adm[g].refusals));
+    end
+  endtask
+
+  // A step by FarSec stops every running list at its restart, with the admin
+  // state and an error. A change whose CCT the step passes is swapped in and
+  // then stopped. One whose CCT lies ahead stays and starts then like a first
+  // list, and the step back stops that list as well, its base now too far
+  // ahead.
+  task automatic far_step_case();
+    int gp, gs, errors_before, events_before, stops;
+    longint step_at;
+    logic [31:0] status, ns, lo, hi;
+    bit again[NumGates];
+    epoch_t far, swapped;
+    gp = $urandom_range(NumGates - 1);
+    gs = (gp + 1 + $urandom_range(NumGates - 2)) % NumGates;
+    pause_lookups();
+    start_list(gp);
+    lookups_on = 1;
+    wait_idle_changes();
+    collect_changes();
+    if (final_cct() > now_ns) run_ns(final_cct() - now_ns + 2_000);
+
+    // Pending change of gp, its base FarSec ahead
+    pause_lookups();
+    do random_list(gp, 0, 0, 0); while (!list_ok(gp) || adm[gp].len == 0);
+    adm[gp].base     = now_ns + 100_000;
+    adm[gp].base_far = FarSec;
+    write_admin(gp);
+    wr(reg_addr(gp, OffChange), 32'h1);
+    repeat (1_000) @(negedge clk);
+    rd(reg_addr(gp, OffStatus), status);
+    if (!status[0]) fail($sformatf("gate %0d: far change not pending", gp));
+    rd(reg_addr(gp, OffCctNs), ns);
+    rd(reg_addr(gp, OffCctLo), lo);
+    rd(reg_addr(gp, OffCctHi), hi);
+    if (ns != 32'(adm[gp].base % Billion) || {hi[15:0], lo} != 48'(adm[gp].base / Billion + FarSec))
+      fail($sformatf("gate %0d: far CCT %0d.%09d", gp, {hi[15:0], lo}, ns));
+    far.cct      = adm[gp].base;
+    far.len      = adm[gp].len;
+    far.cycle    = adm[gp].cycle;
+    far.ext      = adm[gp].ext;
+    far.base     = adm[gp].base;
+    far.base_far = FarSec;
+    far.stop     = 0;
+    far.pend_at  = now_ns;
+    far.amb_from = longint'(1) << 62;
+    for (int j = 0; j < Depth; j++) begin
+      far.gate[j] = adm[gp].list_gate[j];
+      far.iv[j]   = adm[gp].list_iv[j];
+    end
+
+    // Pending change of gs, due after the step
+    do random_list(gs, 1, 0, 0); while (!list_ok(gs) || adm[gs].len == 0);
+    adm[gs].enable = 1'b1;
+    write_admin(gs);
+    request_change(gs);
+    repeat (1_000) @(negedge clk);
+    collect_changes();
+    swapped = epochs[gs].pop_back();
+
+    stops = 1;
+    for (int g = 0; g < NumGates; g++) if (g != gs) stops += runs_list(g);
+    errors_before = error_events;
+    events_before = changed_events;
+    step_at = now_ns;
+    far_step(FarSec, again);
+    for (int g = 0; g < NumGates; g++) if (g != gs && runs_list(g)) model_stop(g, step_at);
+    swapped.cct  = step_at;
+    swapped.stop = 1;
+    epochs[gs].push_back(swapped);
+    adm[gs].refusals++;
+    epochs[gp].push_back(far);
+    cct_reg[gp] = far.cct;
+    cct_far[gp] = FarSec;
+    repeat (StepQuietCycles) @(posedge clk);
+    check_stops(errors_before, stops, "step forward");
+    if (changed_events - events_before != 1)
+      fail($sformatf("step past a CCT: %0d changes took effect, want 1",
+                     changed_events - events_before));
+    rd(reg_addr(gp, OffStatus), status);
+    if (!status[0]) fail($sformatf("gate %0d: pending change lost in the stop", gp));
+    lookups_on = 1;
+    run_ns(2_000);
+    check_all();
+
+    // The change starts at its CCT
+    run_ns(far.cct - now_ns + 2_000);
+    if (changed_events - events_before != 2)
+      fail($sformatf("far change: %0d changes took effect, want 2", changed_events - events_before));
+    check_all();
+
+    // Back again, ahead of the base
+    pause_lookups();
+    errors_before = error_events;
+    step_at = now_ns;
+    far_step(-FarSec, again);
+    model_stop(gp, step_at);
+    repeat (StepQuietCycles) @(posedge clk);
+    check_stops(errors_before, 1, "step back");
+    lookups_on = 1;
+    run_ns(2_000);
+    check_all();
+  endtask
+
+  function automatic int stops_due(bit runs[NumGates]);
+    int n;
+    n = 0;
+    for (int g = 0; g < NumGates; g++) n += runs[g];
+    return n;
+  endfunction
+
+  // A step back while the far step's restarts run: an instance that the
+  // calculator has not answered yet restarts again and keeps its list
+  task automatic far_step_back_in_restart_case();
+    bit runs[NumGates];
+    bit again[NumGates];
+    bit unused[NumGates];
+    int errors_before, stops, kept;
+    longint step_at;
+    pause_lookups();
+    for (int g = 0; g < NumGates; g++) start_list(g);
+    lookups_on = 1;
+    wait_idle_changes();
+    collect_changes();
+    if (final_cct() > now_ns) run_ns(final_cct() - now_ns + 2_000);
+    pause_lookups();
+    for (int g = 0; g < NumGates; g++) runs[g] = runs_list(g);
+    errors_before = error_events;
+    step_at = now_ns;
+    far_step(FarSec, unused);
+    begin
+      int left;
+      left = $urandom_range(stops_due(runs) - 1, 1);
+      while ($countones(u_dut.hold) > left) @(negedge clk);
+    end
+    far_step(-FarSec, again);
+    stops = 0;
+    kept  = 0;
+    for (int g = 0; g < NumGates; g++) begin
+      if (!runs[g]) continue;
+      if (again[g]) begin
+        kept++;
+      end else begin
+        model_stop(g, step_at);
+        stops++;
+      end
+    end
+    $display("%0d instances stopped, %0d restarted again", stops, kept);
+    repeat (StepQuietCycles) @(posedge clk);
+    check_stops(errors_before, stops, "step back in the restarts");
+    lookups_on = 1;
+    run_ns(2_000);
+    check_all();
+    run_ns(20_000);
+    check_all();
+  endtask
+
   function automatic longint last_cct();
     longint latest;
     latest = 0;
@@ -1238,6 +1473,7 @@ module tb_stream_gate;
     int cir_flags;
     errors         = 0;
     base_ns        = 3 * Billion + longint'($urandom_range(999_999_999));
+    far_sec        = 0;
     elapsed_ps     = 0;
     cycle_count    = 0;
     quiet_until    = 0;
@@ -1290,6 +1526,12 @@ module tb_stream_gate;
     withdraw_case();
     run_ns(5_000);
     check_all();
+
+    // Steps past the calculator's reach
+    $display("%0d ns: %s", now_ns, "a step too far for the calculator");
+    far_step_case();
+    $display("%0d ns: %s", now_ns, "a step back while the restarts run");
+    far_step_back_in_restart_case();
 
     // A change pending across a forward step, then a step back
     $display("%0d ns: %s", now_ns, "a change pending");
