@@ -2,7 +2,9 @@
 //
 // The compute stage hands over one event per op with a bit for each counter
 // it counts, at most three. We count the LOST bits in a stage of their own,
-// queue the events, and feed the counter bank one counter a cycle. The
+// queue the events, and feed the counter bank one counter a cycle. A held
+// event (a decision's) is queued only when keep_i comes in the cycle after
+// it, because only then is it known that the frame reached recovery. The
 // sweeper asks for room first, so only frame events can fill the queue.
 module omp_frer_count #(
     parameter int unsigned NumFunc = 64,
@@ -20,6 +22,8 @@ module omp_frer_count #(
     input  logic [  FuncWidth-1:0] event_func_i,
     input  logic [NumCounters-1:0] event_count_i,
     input  logic [  HistWidth-1:0] event_lost_bits_i,
+    input  logic                   event_held_i,
+    input  logic                   keep_i,
     input  logic                   in_flight_i,
     output logic                   sweep_room_o,
     input  logic                   reg_valid_i,
@@ -43,6 +47,7 @@ module omp_frer_count #(
 
   typedef struct packed {
     logic                   valid;
+    logic                   held;
     logic [FuncWidth-1:0]   func;
     logic [NumCounters-1:0] count;
     logic [HistWidth-1:0]   lost_bits;
@@ -60,6 +65,7 @@ module omp_frer_count #(
       stage_q <= '0;
     end else begin
       stage_q.valid     <= event_valid_i && event_count_i != '0;
+      stage_q.held      <= event_held_i;
       stage_q.func      <= event_func_i;
       stage_q.count     <= event_count_i;
       stage_q.lost_bits <= event_count_i[CntLost] ? event_lost_bits_i : '0;
@@ -80,7 +86,7 @@ module omp_frer_count #(
     stage_event.lost           = LostWidth'(lost_total);
   end
 
-  assign push = stage_q.valid && stage_event.count != '0;
+  assign push = stage_q.valid && stage_event.count != '0 && (!stage_q.held || keep_i);
 
   // Event queue
   event_t                  head;
@@ -163,6 +169,8 @@ module omp_frer_count #(
   // verilog_format: off
   initial assert (SweepLimit >= 2);
 
+  keep_only_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) keep_i |-> stage_q.held);
   event_queue_no_overflow_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> push_ready);
   head_has_counts_a :

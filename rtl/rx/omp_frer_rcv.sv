@@ -7,7 +7,9 @@
 // RecovSeqNum. The compute stage runs the algorithm and writes back, but only
 // for a commit that passes, a sweeper visit or a reset. Ends go ahead of
 // requests, which wait a cycle in a small queue, and the sweeper takes the
-// slots left over.
+// slots left over. The discards a decision counts are held for a cycle and
+// counted only when rsp_count_i comes with the answer, so a frame that its
+// stream gate discards leaves no count.
 module omp_frer_rcv
   import omp_pkg::*;
 #(
@@ -17,6 +19,7 @@ module omp_frer_rcv
     input  logic          rst_ni,
     input  omp_frer_req_t req_i,
     output omp_frer_rsp_t rsp_o,
+    input  logic          rsp_count_i,
     input  omp_frer_end_t end_i,
     output omp_frer_rsp_t commit_o,
     input  omp_tbl_req_t  tbl_req_i,
@@ -362,6 +365,8 @@ module omp_frer_rcv
       .event_func_i     (read_q.op.func),
       .event_count_i    (compute_count),
       .event_lost_bits_i(compute_lost_bits),
+      .event_held_i     (read_q.op.valid && read_q.op.kind == OpDecide),
+      .keep_i           (rsp_count_i),
       .in_flight_i      (read_q.op.valid),
       .sweep_room_o     (sweep_room),
       .reg_valid_i      (tbl_counter),
@@ -460,6 +465,8 @@ module omp_frer_rcv
       read_q.op.valid && read_q.op.kind == OpCommit && !compute_pass |-> !compute_write);
   end_answered_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) end_go |-> ##2 commit_o.valid);
+  count_with_answer_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_count_i |-> rsp_o.valid);
   request_answered_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       req_i.valid && !end_go && !queue_valid |-> ##2 rsp_o.valid);

@@ -4,7 +4,8 @@
 // first, and the frame's MAC, PCP, sequence number and arrival time travel
 // beside the search. The filter stage reads the hit's stream filter, asks the
 // stream gate and the recovery function at once and registers the decision
-// for the ingress buffer, which answers with the frame's end.
+// for the ingress buffer, which answers with the frame's end. Recovery counts
+// a decision only when the gate's answer passed the frame.
 module omp_ing_cls
   import omp_pkg::*;
 #(
@@ -136,6 +137,7 @@ module omp_ing_cls
   omp_frer_req_t  frer_req;
   omp_frer_rsp_t frer_rsp, frer_commit;
   omp_frer_end_t frer_end;
+  logic frer_count;
   omp_sg_evt_t sg_evt;
   logic blocked;
   info_t frame;
@@ -157,6 +159,7 @@ module omp_ing_cls
       .sg_result_i      (sg_result),
       .frer_req_o       (frer_req),
       .frer_rsp_i       (frer_rsp),
+      .frer_count_o     (frer_count),
       .frer_end_o       (frer_end),
       .frer_commit_i    (frer_commit),
       .dec_o            (dec_o),
@@ -188,14 +191,15 @@ module omp_ing_cls
   omp_frer_rcv #(
       .CFG(CFG)
   ) u_frer (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (frer_req),
-      .rsp_o    (frer_rsp),
-      .end_i    (frer_end),
-      .commit_o (frer_commit),
-      .tbl_req_i(frer_tbl_req_i),
-      .tbl_rsp_o(frer_tbl_rsp_o)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (frer_req),
+      .rsp_o      (frer_rsp),
+      .rsp_count_i(frer_count),
+      .end_i      (frer_end),
+      .commit_o   (frer_commit),
+      .tbl_req_i  (frer_tbl_req_i),
+      .tbl_rsp_o  (frer_tbl_rsp_o)
   );
 
   assign evt_o.sg_config_changed = sg_evt.config_changed;

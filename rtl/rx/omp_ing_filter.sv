@@ -2,10 +2,11 @@
 //
 // We read the stream filter of a CAM hit, issue the stream gate lookup and
 // the recovery request together, and merge their answers into the decision of
-// the frame's MAC. Every decision waits in its MAC's queue for the frame's end
-// from the ingress buffer, which may count an oversize frame, block its
-// stream, send the end to the recovery function and, on the preemptable MAC,
-// give the buffer the frame's verdict.
+// the frame's MAC. The merge also tells recovery whether its answer counts,
+// which it does only when the gate passed the frame. Every decision waits in
+// its MAC's queue for the frame's end from the ingress buffer, which may
+// count an oversize frame, block its stream, send the end to the recovery
+// function and, on the preemptable MAC, give the buffer the frame's verdict.
 module omp_ing_filter
   import omp_pkg::*;
 #(
@@ -23,6 +24,7 @@ module omp_ing_filter
     input  omp_sg_result_t                  sg_result_i,
     output omp_frer_req_t                   frer_req_o,
     input  omp_frer_rsp_t                   frer_rsp_i,
+    output logic                            frer_count_o,
     output omp_frer_end_t                   frer_end_o,
     input  omp_frer_rsp_t                   frer_commit_i,
     output omp_ing_dec_t     [ NumMacs-1:0] dec_o,
@@ -229,7 +231,7 @@ module omp_ing_filter
 
   // Gate lookup and recovery request go out together, and both answer
   // AnswerLatency cycles later. The recovery request is therefore made before
-  // the gate's answer is known.
+  // the gate's answer is known, and the merge decides whether it counts.
   logic lookup, recover;
 
   assign lookup  = read_q.valid && read_q.hit && !read_q.blocked && read_q.filter.gate_enable;
@@ -298,6 +300,9 @@ module omp_ing_filter
   end
 
   assign dec_o = dec_q;
+
+  // Recovery counts its answer only for a frame the gate passed
+  assign frer_count_o = merge.valid && recov_used && !gate_closed;
 
   assign pend_in.stream_valid = merge.hit;
   assign pend_in.handle = merge.handle;
@@ -576,6 +581,8 @@ module omp_ing_filter
   recovery_answer_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       frer_rsp_i.valid == $past(recover, AnswerLatency));
+  recovery_count_with_answer_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) frer_count_o |-> frer_rsp_i.valid);
   recovery_answer_mac_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       frer_rsp_i.valid |-> frer_rsp_i.mac == merge.mac);

@@ -32,6 +32,13 @@ module tb_frer_rcv;
   localparam int unsigned RegHistory = 3;
   localparam int unsigned CounterBase = 'h200;
 
+  // A register access that starts this many cycles after the cycle of the
+  // answer that counts is the first to read the new count. The counts of one
+  // commit reach the counter RAM one after another, lowest counter first.
+  localparam int unsigned ReadAfterAnswer = 3;
+  localparam int unsigned ReadAfterSecond = 4;
+  localparam int unsigned ReadAfterThird = 7;
+
   // Op kinds as the compute stage holds them
   localparam logic [1:0] KindDecide = 2'd0;
   localparam logic [1:0] KindCommit = 2'd1;
@@ -58,6 +65,7 @@ module tb_frer_rcv;
     int unsigned func;
     bit          seq_valid;
     bit [15:0]   seq;
+    bit          counted;
   } op_t;
 
   typedef enum int {
@@ -77,6 +85,7 @@ module tb_frer_rcv;
   logic          rst_n;
   omp_frer_req_t req;
   omp_frer_rsp_t rsp;
+  logic          rsp_count;
   omp_frer_end_t fin;
   omp_frer_rsp_t commit;
   omp_tbl_req_t  tbl_req;
@@ -90,14 +99,15 @@ module tb_frer_rcv;
   omp_frer_rcv #(
       .CFG(Cfg)
   ) u_dut (
-      .clk_i    (clk),
-      .rst_ni   (rst_n),
-      .req_i    (req),
-      .rsp_o    (rsp),
-      .end_i    (fin),
-      .commit_o (commit),
-      .tbl_req_i(tbl_req),
-      .tbl_rsp_o(tbl_rsp)
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .req_i      (req),
+      .rsp_o      (rsp),
+      .rsp_count_i(rsp_count),
+      .end_i      (fin),
+      .commit_o   (commit),
+      .tbl_req_i  (tbl_req),
+      .tbl_rsp_o  (tbl_rsp)
   );
 
   // Reference state
@@ -106,7 +116,7 @@ module tb_frer_rcv;
   longint counts      [NumFunc] [NumCounters];
   op_t    waiting     [      $];
   op_t    entered_now;
-  bit exp_rsp_valid, exp_commit_valid, exp_pass;
+  bit exp_rsp_valid, exp_commit_valid, exp_pass, exp_counted;
   int unsigned        exp_mac;
   int unsigned        next_visit;
   bit                 prev_write;
@@ -134,12 +144,13 @@ module tb_frer_rcv;
   phase_e             phase       [NumMacs];
   frame_t             current     [NumMacs];
   bit                 decided_pass[NumMacs];
+  bit                 reached     [NumMacs];
   longint             end_at      [NumMacs];
   frame_t             backlog     [NumMacs] [$];
 
   // Coverage of the cases the random traffic must reach
   int unsigned cov_queued, cov_bypass, cov_timeout, cov_sw_reset, cov_commit_refused, cov_lost;
-  int unsigned cov_rogue, cov_dup, cov_tagless, cov_wrap;
+  int unsigned cov_rogue, cov_dup, cov_tagless, cov_wrap, cov_uncounted;
 
   function automatic void fail(string msg);
     errors++;
@@ -161,19 +172,23 @@ module tb_frer_rcv;
     model[f].remaining = 0;
   endfunction
 
-  // IEEE 802.1CB vector recovery. A decision only counts discards; a commit
-  // writes and counts when it passes.
-  function automatic bit recover(int unsigned f, bit commit_op, bit seq_valid, bit [15:0] seq);
+  // IEEE 802.1CB vector recovery. A decision only counts discards, and only
+  // when the classifier says the frame reached recovery (its stream gate
+  // passed it); a commit writes and counts when it passes.
+  function automatic bit recover(int unsigned f, bit commit_op, bit seq_valid, bit [15:0] seq,
+                                 bit counted = 1'b1);
     int d;
     int unsigned h = window(f);
     bit pass;
     rec_t n = model[f];
     int unsigned lost = 0;
     bit ooo = 1'b0;
+    bit count_discard = commit_op || counted;
 
+    if (!commit_op && !counted) cov_uncounted++;
     if (!seq_valid) begin
       pass = conf[f].take_no_sequence;
-      if (!commit_op) counts[f][CntTagless]++;
+      if (!commit_op && counted) counts[f][CntTagless]++;
       if (commit_op && pass) begin
         model[f].remaining = conf[f].reset_ms;
         counts[f][CntPassed]++;
@@ -190,12 +205,12 @@ module tb_frer_rcv;
       n.history = HistWidth'(1);
     end else if (d >= int'(h) || d <= -int'(h)) begin
       pass = 1'b0;
-      counts[f][CntRogue]++;
+      if (count_discard) counts[f][CntRogue]++;
       cov_rogue++;
     end else if (d <= 0) begin
       if (model[f].history[-d]) begin
         pass = 1'b0;
-        counts[f][CntDiscarded]++;
+        if (count_discard) counts[f][CntDiscarded]++;
         cov_dup++;
       end else begin
         pass = 1'b1;
@@ -252,6 +267,7 @@ module tb_frer_rcv;
     entered_now = '{default: 0};
     exp_rsp_valid = 1'b0;
     exp_commit_valid = 1'b0;
+    exp_counted = 1'b0;
     next_visit = 0;
     prev_write = 1'b0;
     prev_func = 0;
@@ -276,6 +292,7 @@ module tb_frer_rcv;
     if (!rst_n) begin
       req = '0;
       fin = '0;
+      rsp_count = 1'b0;
       return;
     end
     live_cycles++;
@@ -311,6 +328,8 @@ module tb_frer_rcv;
            exp_pass
            ));
     end
+    // The classifier says with the answer whether its counts stand
+    rsp_count = exp_rsp_valid && exp_counted;
     exp_rsp_valid = 1'b0;
     exp_commit_valid = 1'b0;
 
@@ -326,16 +345,24 @@ module tb_frer_rcv;
              entered_now.commit ? "commit" : "decision"
              ));
       end
-      pass = recover(entered_now.func, entered_now.commit, entered_now.seq_valid, entered_now.seq);
+      pass = recover(
+          entered_now.func,
+          entered_now.commit,
+          entered_now.seq_valid,
+          entered_now.seq,
+          entered_now.counted
+      );
       exp_mac = entered_now.mac;
       exp_pass = pass;
       if (entered_now.commit) begin
         exp_commit_valid = 1'b1;
       end else begin
         exp_rsp_valid = 1'b1;
+        exp_counted   = entered_now.counted;
         if (phase[entered_now.mac] == Deciding) begin
           phase[entered_now.mac] = Decided;
           decided_pass[entered_now.mac] = pass;
+          reached[entered_now.mac] = entered_now.counted;
         end
       end
     end else if (dut_op.valid) begin
@@ -468,15 +495,19 @@ module tb_frer_rcv;
     return {model[f].take_any, 15'd0, model[f].recov};
   endfunction
 
-  // Directed frames: a decision, then after the answer an end when it passed
-  task automatic decide(int unsigned mac, int unsigned f, bit seq_valid, bit [15:0] seq);
+  // Directed frames: a decision, then after the answer an end when it passed.
+  // A frame that does not reach recovery (its stream gate discarded it) is
+  // decided but never ends there.
+  task automatic decide(int unsigned mac, int unsigned f, bit seq_valid, bit [15:0] seq,
+                        bit counted = 1'b1);
     next_req = '{
         valid: 1'b1,
         commit: 1'b0,
         mac: mac,
         func: f,
         seq_valid: seq_valid,
-        seq: seq
+        seq: seq,
+        counted: counted
     };
     drive_req = 1'b1;
     phase[mac] = Deciding;
@@ -490,14 +521,15 @@ module tb_frer_rcv;
   endtask
 
   task automatic finish(int unsigned mac, bit good);
-    if (decided_pass[mac]) begin
+    if (decided_pass[mac] && reached[mac]) begin
       next_end = '{
           valid: 1'b1,
           commit: 1'b1,
           mac: mac,
           func: current[mac].func,
           seq_valid: current[mac].seq_valid,
-          seq: current[mac].seq
+          seq: current[mac].seq,
+          counted: 1'b1
       };
       next_good = good;
       drive_end = 1'b1;
@@ -507,8 +539,8 @@ module tb_frer_rcv;
   endtask
 
   task automatic frame(int unsigned mac, int unsigned f, bit seq_valid, bit [15:0] seq,
-                       bit good = 1'b1);
-    decide(mac, f, seq_valid, seq);
+                       bit good = 1'b1, bit counted = 1'b1);
+    decide(mac, f, seq_valid, seq, counted);
     wait_decided(mac);
     finish(mac, good);
     idle(2);
@@ -621,7 +653,8 @@ module tb_frer_rcv;
                   mac: mac,
                   func: f,
                   seq_valid: 1'b1,
-                  seq: seq
+                  seq: seq,
+                  counted: 1'b1
               };
               drive_req = 1'b1;
               phase[mac] = Deciding;
@@ -629,14 +662,15 @@ module tb_frer_rcv;
               step();
             end else begin
               while (phase[mac] != Decided) step();
-              if (decided_pass[mac]) begin
+              if (decided_pass[mac] && reached[mac]) begin
                 next_end = '{
                     valid: 1'b1,
                     commit: 1'b1,
                     mac: mac,
                     func: f,
                     seq_valid: 1'b1,
-                    seq: seq
+                    seq: seq,
+                    counted: 1'b1
                 };
                 next_good = mac == Express ? good_e : good_p;
                 drive_end = 1'b1;
@@ -723,6 +757,110 @@ module tb_frer_rcv;
     expect_counters(f);
   endtask
 
+  // Frames that their stream gate discarded reach the recovery function's
+  // decision but leave no count and no state. A preemptable frame passed at
+  // its decision and refused at its commit counts once.
+  task automatic test_gate_discard();
+    int unsigned f = 12;
+    configure(f, 8, 1'b0, 0);
+    frame(Express, f, 1'b1, 500);
+    frame(Express, f, 1'b1, 500, 1'b1, 1'b0);
+    expect_pass(Express, 1'b0, "duplicate behind a closed gate");
+    frame(Preempt, f, 1'b1, 500, 1'b1, 1'b0);
+    frame(Express, f, 1'b1, 600, 1'b1, 1'b0);
+    expect_pass(Express, 1'b0, "rogue behind a closed gate");
+    frame(Preempt, f, 1'b0, 0, 1'b1, 1'b0);
+    frame(Express, f, 1'b1, 501, 1'b1, 1'b0);
+    expect_pass(Express, 1'b1, "next number behind a closed gate");
+    frame(Preempt, f, 1'b1, 503, 1'b1, 1'b0);
+    expect_reg(4 * f + RegState, 32'h0000_01F4);
+    expect_reg(4 * f + RegHistory, 32'h0000_0001);
+    expect_counters(f);
+    if (counts[f][CntDiscarded] != 0 || counts[f][CntRogue] != 0 || counts[f][CntTagless] != 0) begin
+      fail("frame behind a closed gate counted by recovery");
+    end
+
+    // The same frames with the gate open count once each
+    frame(Express, f, 1'b1, 500);
+    frame(Preempt, f, 1'b1, 600);
+    frame(Express, f, 1'b0, 0);
+
+    // Preemptable copy passed early, express copy committed first
+    decide(Preempt, f, 1'b1, 502);
+    wait_decided(Preempt);
+    expect_pass(Preempt, 1'b1, "preemptable copy at its decision");
+    frame(Express, f, 1'b1, 502);
+    expect_pass(Express, 1'b1, "express copy");
+    finish(Preempt, 1'b1);
+    idle(2);
+    expect_reg(4 * f + RegState, 32'h0000_01F6);
+    expect_counters(f);
+    if (counts[f][CntDiscarded] != 2 || counts[f][CntRogue] != 1 || counts[f][CntTagless] != 1
+        || counts[f][CntPassed] != 2) begin
+      fail("gate-passed frames not counted exactly once");
+    end
+  endtask
+
+  // The first cycle a register read sees a count: for a decision's discard
+  // and for a commit's pass, a read that starts one cycle earlier still sees
+  // the old value. The counter path is otherwise idle.
+  task automatic read_raw(int unsigned addr, output bit [31:0] value);
+    bit error;
+    access (1'b0, addr, 0, value, error);
+    if (error) fail($sformatf("read of word 0x%0h refused", addr));
+  endtask
+
+  task automatic test_count_timing();
+    int unsigned f = 13;
+    bit [31:0] value;
+    longint prior;
+    configure(f, 8, 1'b0, 0);
+    frame(Express, f, 1'b1, 300);
+    idle(40);
+    for (int early = 1; early >= 0; early--) begin
+      prior = counts[f][CntDiscarded];
+      decide(Express, f, 1'b1, 300);
+      repeat (2) step();
+      if (!rsp.valid || rsp.pass) fail("duplicate not answered two cycles after its request");
+      repeat (ReadAfterAnswer - early) step();
+      read_raw(CounterBase + 8 * f + CntDiscarded, value);
+      if (value != 32'(prior + (early ? 0 : 1))) begin
+        fail($sformatf(
+             "DISCARDED reads %0d %0d cycles after the answer", value, ReadAfterAnswer - early));
+      end
+      finish(Express, 1'b1);
+      idle(40);
+    end
+
+    // Every commit two ahead: PASSED, OUT_OF_ORDER and one LOST bit
+    configure(f, 4, 1'b0, 0);
+    frame(Express, f, 1'b1, 16'(model[f].recov + 2));
+    frame(Express, f, 1'b1, 16'(model[f].recov + 2));
+    idle(40);
+    for (int slot = 0; slot < 3; slot++) begin
+      int unsigned counter = slot == 0 ? CntPassed : (slot == 1 ? CntOutOfOrder : CntLost);
+      int unsigned first = slot == 0 ? ReadAfterAnswer
+          : (slot == 1 ? ReadAfterSecond : ReadAfterThird);
+      for (int early = 1; early >= 0; early--) begin
+        bit [15:0] seq = 16'(model[f].recov + 2);
+        prior = counts[f][counter];
+        decide(Express, f, 1'b1, seq);
+        wait_decided(Express);
+        finish(Express, 1'b1);
+        repeat (2) step();
+        if (!commit.valid || !commit.pass) fail("commit not answered two cycles after its end");
+        repeat (first - early) step();
+        read_raw(CounterBase + 8 * f + counter, value);
+        if (value != 32'(prior + (early ? 0 : 1))) begin
+          fail($sformatf(
+               "counter %0d reads %0d %0d cycles after the commit", counter, value, first - early));
+        end
+        idle(40);
+      end
+    end
+    expect_counters(f);
+  endtask
+
   task automatic test_registers();
     bit [31:0] rdata;
     bit error;
@@ -793,14 +931,15 @@ module tb_frer_rcv;
         end
       end
       if (do_end) begin
-        if (decided_pass[end_mac]) begin
+        if (decided_pass[end_mac] && reached[end_mac]) begin
           next_end = '{
               valid: 1'b1,
               commit: 1'b1,
               mac: end_mac,
               func: current[end_mac].func,
               seq_valid: current[end_mac].seq_valid,
-              seq: current[end_mac].seq
+              seq: current[end_mac].seq,
+              counted: 1'b1
           };
           next_good = $urandom_range(99) < 90;
           drive_end = 1'b1;
@@ -823,13 +962,15 @@ module tb_frer_rcv;
       end
       if (do_start) begin
         frame_t fr = backlog[start_mac].pop_front();
+        // Now and then the stream gate has discarded the frame
         next_req = '{
             valid: 1'b1,
             commit: 1'b0,
             mac: start_mac,
             func: fr.func,
             seq_valid: fr.seq_valid,
-            seq: fr.seq
+            seq: fr.seq,
+            counted: $urandom_range(99) >= 15
         };
         drive_req = 1'b1;
         phase[start_mac] = Deciding;
@@ -855,14 +996,15 @@ module tb_frer_rcv;
     while (phase[Express] != Idle || phase[Preempt] != Idle || tbl_busy) begin
       for (int m = 0; m < NumMacs; m++) begin
         if (phase[m] == Decided && !drive_end && (m == Express || phase[Express] == Idle)) begin
-          if (decided_pass[m]) begin
+          if (decided_pass[m] && reached[m]) begin
             next_end = '{
                 valid: 1'b1,
                 commit: 1'b1,
                 mac: m,
                 func: current[m].func,
                 seq_valid: current[m].seq_valid,
-                seq: current[m].seq
+                seq: current[m].seq,
+                counted: 1'b1
             };
             next_good = 1'b1;
             drive_end = 1'b1;
@@ -933,7 +1075,7 @@ module tb_frer_rcv;
     fin = '0;
     tbl_req = '0;
     {cov_queued, cov_bypass, cov_timeout, cov_sw_reset, cov_commit_refused, cov_lost} = '0;
-    {cov_rogue, cov_dup, cov_tagless, cov_wrap} = '0;
+    {cov_rogue, cov_dup, cov_tagless, cov_wrap, cov_uncounted} = '0;
     reset_model();
     rst_n = 1'b0;
     repeat (3) step();
@@ -947,6 +1089,8 @@ module tb_frer_rcv;
     test_sweep_hazard();
     test_take_any();
     test_tagless();
+    test_gate_discard();
+    test_count_timing();
     test_random();
 
     // Every function visited once a tick, no round skipped
@@ -955,11 +1099,11 @@ module tb_frer_rcv;
     end
     $display("queued %0d bypass %0d timeout %0d sw reset %0d commit refused %0d lost %0d",
              cov_queued, cov_bypass, cov_timeout, cov_sw_reset, cov_commit_refused, cov_lost);
-    $display("rogue %0d duplicate %0d tagless %0d wrap %0d", cov_rogue, cov_dup, cov_tagless,
-             cov_wrap);
+    $display("rogue %0d duplicate %0d tagless %0d wrap %0d not counted %0d", cov_rogue, cov_dup,
+             cov_tagless, cov_wrap, cov_uncounted);
     if (cov_queued == 0 || cov_bypass == 0 || cov_timeout == 0 || cov_sw_reset == 0
         || cov_commit_refused == 0 || cov_lost == 0 || cov_rogue == 0 || cov_dup == 0
-        || cov_tagless == 0 || cov_wrap == 0) begin
+        || cov_tagless == 0 || cov_wrap == 0 || cov_uncounted == 0) begin
       fail("a case was not reached");
     end
     if (errors != 0) $fatal(1, "%0d errors", errors);

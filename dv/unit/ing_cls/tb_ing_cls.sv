@@ -36,6 +36,24 @@ module tb_ing_cls;
   localparam int unsigned CounterWord = 'h800 >> 2;
   localparam int unsigned GateWords = 'h80 >> 2;
   localparam int unsigned GateStatusWord = 'h20 >> 2;
+  localparam int unsigned RcvCounterWord = 'h200;
+
+  // First cycle in which a register read of the recovery window sees a
+  // count, after the decision (discards at the decision) or after the end
+  // from the buffer (counts at the commit), with the counters otherwise idle
+  localparam int unsigned DecisionToCount = 2;
+  localparam int unsigned EndToCount = 6;
+
+  typedef enum int {
+    RcvPassed,
+    RcvDiscarded,
+    RcvOutOfOrder,
+    RcvRogue,
+    RcvLost,
+    RcvTagless,
+    RcvResets,
+    NumRcvCounters
+  } rcv_cnt_e;
 
   typedef enum int {
     CntMatching,
@@ -162,6 +180,7 @@ module tb_ing_cls;
   bit blocked[NumStreams];
   gate_t gates[16];
   recov_t recovs[64];
+  longint unsigned rcv_counts[64][NumRcvCounters];
   longint unsigned counters[NumStreams][4];
   logic [47:0] da_pool[NumDas];
   logic [15:0] next_seq[NumStreams];
@@ -190,6 +209,8 @@ module tb_ing_cls;
   int unsigned cov_gate_closed;
   int unsigned cov_recov_discard;
   int unsigned cov_recov_pass;
+  int unsigned cov_recov_uncounted;
+  int unsigned cov_commit_refused;
   int unsigned cov_ipv;
   int unsigned cov_oversize;
   int unsigned cov_block_set;
@@ -218,6 +239,7 @@ module tb_ing_cls;
       for (int k = 0; k < 4; k++) counters[i][k] = 0;
     end
     foreach (gates[g]) gates[g] = '{open: 1, ipv_valid: 0, ipv: '0, cir_enable: 0, cir: 0};
+    foreach (rcv_counts[f, c]) rcv_counts[f][c] = 0;
     foreach (recovs[f]) begin
       recovs[f] = '{
           history_length: 32,
@@ -258,10 +280,27 @@ module tb_ing_cls;
     return 1;
   endfunction
 
-  // Repeated check at a good end, written back only when it passes
+  // Counter of a discard on the committed state: rogue, duplicate or tagless
+  function automatic void count_discard(int unsigned f, bit seq_valid, logic [15:0] seq);
+    int d;
+    int unsigned h = history_length(f);
+    if (!seq_valid) return;
+    d = int'($signed(16'(seq - recovs[f].recov_seq)));
+    if (d >= int'(h) || d <= -int'(h)) rcv_counts[f][RcvRogue]++;
+    else rcv_counts[f][RcvDiscarded]++;
+  endfunction
+
+  // Repeated check at a good end, written back and counted only when it
+  // passes; a refusal counts as at a decision
   function automatic bit recov_commit(int unsigned f, bit seq_valid, logic [15:0] seq);
     int d;
-    if (!recov_check(f, seq_valid, seq)) return 0;
+    int unsigned h = history_length(f);
+    if (!recov_check(f, seq_valid, seq)) begin
+      count_discard(f, seq_valid, seq);
+      cov_commit_refused++;
+      return 0;
+    end
+    rcv_counts[f][RcvPassed]++;
     if (!seq_valid) return 1;
     if (recovs[f].take_any) begin
       recovs[f].take_any  = 0;
@@ -271,9 +310,14 @@ module tb_ing_cls;
     end
     d = int'($signed(16'(seq - recovs[f].recov_seq)));
     if (d > 0) begin
+      for (int k = h - d; k < int'(h); k++) begin
+        if (!recovs[f].history[k]) rcv_counts[f][RcvLost]++;
+      end
+      if (d != 1) rcv_counts[f][RcvOutOfOrder]++;
       recovs[f].history   = (recovs[f].history << d) | 1;
       recovs[f].recov_seq = seq;
     end else begin
+      rcv_counts[f][RcvOutOfOrder]++;
       recovs[f].history[-d] = 1'b1;
     end
     return 1;
@@ -300,6 +344,13 @@ module tb_ing_cls;
     end
     if (f.filter.recov_enable) begin
       f.recov_pass = recov_check(f.filter.recov, f.hdr.rtag_valid, f.hdr.seq);
+      // Only a frame that its gate passed reaches recovery and its counters
+      if (f.gate_closed) begin
+        cov_recov_uncounted++;
+      end else begin
+        if (!f.hdr.rtag_valid) rcv_counts[f.filter.recov][RcvTagless]++;
+        if (!f.recov_pass) count_discard(f.filter.recov, f.hdr.rtag_valid, f.hdr.seq);
+      end
     end
   endfunction
 
@@ -520,6 +571,12 @@ module tb_ing_cls;
       tbl_read(WinGateIdx, GateWords * g + GateStatusWord, w);
       if (w[8] != gates[g].cir) fail($sformatf("gate %0d CLOSED_INVALID_RX %0b", g, w[8]));
     end
+    for (int f = 0; f < UsedFuncs; f++) begin
+      for (int c = 0; c < NumRcvCounters; c++) begin
+        tbl_expect(WinFrerIdx, RcvCounterWord + 8 * f + c, 32'(rcv_counts[f][c]), $sformatf(
+                   "function %0d recovery counter %0d", f, c));
+      end
+    end
 
     // Clears: a write of any value to a counter, W1C of BLOCKED and of
     // CLOSED_INVALID_RX
@@ -541,6 +598,13 @@ module tb_ing_cls;
       if (gates[g].cir && $urandom_range(1)) begin
         tbl_write(WinGateIdx, GateWords * g + GateStatusWord, 32'h100);
         gates[g].cir = 0;
+      end
+    end
+    for (int f = 0; f < UsedFuncs; f++) begin
+      if ($urandom_range(1)) begin
+        int c = $urandom_range(NumRcvCounters - 1);
+        tbl_write(WinFrerIdx, RcvCounterWord + 8 * f + c, 32'($urandom));
+        rcv_counts[f][c] = 0;
       end
     end
   endtask
@@ -928,6 +992,184 @@ module tb_ing_cls;
     check_state();
   endtask
 
+  //--------------------------------------------------------------------------
+  // Directed recovery counting: frames that their stream gate discards,
+  // duplicates and rogue numbers on either side of the gate, a preemptable
+  // copy refused at its commit, and the first cycle a read sees a count
+  //--------------------------------------------------------------------------
+  localparam logic [47:0] DaOpen = 48'h0A00_0000_0001;
+  localparam logic [47:0] DaShut = 48'h0A00_0000_0002;
+  localparam int unsigned DirectFunc = 0;
+
+  function automatic frame_c script_frame(int unsigned mac, logic [47:0] da, bit rtag_valid,
+                                          logic [15:0] seq, int unsigned words);
+    frame_c f = new();
+    f.id = next_id++;
+    f.mac = mac;
+    f.t_first = cycle + 1;
+    f.hdr = '0;
+    f.hdr.valid = 1'b1;
+    f.hdr.da = da;
+    f.hdr.rtag_valid = rtag_valid;
+    f.hdr.seq = rtag_valid ? seq : '0;
+    f.words = words;
+    f.bytes = 4 * words - 4;
+    f.wire_error = 1'b0;
+    f.t_hdr = word_time(f, 3 + int'(rtag_valid)) + 1;
+    f.t_last = word_time(f, f.words - 1);
+    return f;
+  endfunction
+
+  task automatic send(int unsigned mac, logic [47:0] da, bit rtag_valid, logic [15:0] seq,
+                      int unsigned words, output frame_c f);
+    while (gen_frame[mac] != null) step();
+    f = script_frame(mac, da, rtag_valid, seq, words);
+    gen_frame[mac] = f;
+  endtask
+
+  task automatic settle();
+    while (gen_frame[0] != null || gen_frame[1] != null || keyed.size() > 0
+           || end_wait[0].size() > 0 || end_wait[1].size() > 0 || verdict_expect.size() > 0) begin
+      step();
+    end
+    run(40);
+  endtask
+
+  // A read of the recovery window that starts in a given cycle while the
+  // frames run on
+  task automatic read_at(longint start, int unsigned word, output logic [31:0] rdata);
+    while (cycle < start) step();
+    if (cycle != start) fail($sformatf("read meant for cycle %0d starts at %0d", start, cycle));
+    tbl_req[WinFrerIdx].valid = 1'b1;
+    tbl_req[WinFrerIdx].write = 1'b0;
+    tbl_req[WinFrerIdx].addr  = 14'(word);
+    do step(); while (!tbl_rsp[WinFrerIdx].ready);
+    rdata = tbl_rsp[WinFrerIdx].rdata;
+    // The request ends at the edge that takes the answer
+    step();
+    tbl_req[WinFrerIdx] = '0;
+  endtask
+
+  task automatic expect_rcv(int unsigned c, longint unsigned want, string what);
+    if (rcv_counts[DirectFunc][c] != want) begin
+      fail($sformatf("%s: model counts %0d, expected %0d", what, rcv_counts[DirectFunc][c], want));
+    end
+    tbl_expect(WinFrerIdx, RcvCounterWord + 8 * DirectFunc + c, 32'(want), what);
+  endtask
+
+  task automatic directed_recovery();
+    frame_c f;
+    logic [31:0] value;
+    filter_t open_filter = '{0, 0, 1, 0, 1, DirectFunc, 1};
+    filter_t shut_filter = '{0, 0, 1, 1, 1, DirectFunc, 1};
+    gate_t open_gate = '{open: 1, ipv_valid: 0, ipv: '0, cir_enable: 0, cir: 0};
+    gate_t shut_gate = '{open: 0, ipv_valid: 0, ipv: '0, cir_enable: 0, cir: 0};
+
+    sources_on = 1'b0;
+    for (int i = 0; i < 2; i++) begin
+      cam[i] = '{valid: 1, da: i == 0 ? DaOpen : DaShut, vlan_valid: 0, vid: '0};
+      tbl_write(WinCamIdx, 4 * i + 2, '0);
+      tbl_write(WinCamIdx, 4 * i + 0, cam[i].da[47:16]);
+      tbl_write(WinCamIdx, 4 * i + 1, {16'd0, cam[i].da[15:0]});
+      tbl_write(WinCamIdx, 4 * i + 2, 32'h8000_0000);
+    end
+    filters[0] = open_filter;
+    filters[1] = shut_filter;
+    tbl_write(WinFilterIdx, FilterWord + 0, filter_word(open_filter));
+    tbl_write(WinFilterIdx, FilterWord + 1, filter_word(shut_filter));
+    for (int h = 0; h < 2; h++) begin
+      tbl_write(WinFilterIdx, StatusWord + h, 32'h1);
+      blocked[h] = 0;
+    end
+    gates[0] = open_gate;
+    gates[1] = shut_gate;
+    for (int g = 0; g < 2; g++) begin
+      tbl_write(WinGateIdx, GateWords * g, gate_ctrl(gates[g]));
+      tbl_write(WinGateIdx, GateWords * g + GateStatusWord, 32'h100);
+    end
+    recovs[DirectFunc].history_length = 8;
+    recovs[DirectFunc].take_no_seq = 0;
+    tbl_write(WinFrerIdx, 4 * DirectFunc, 32'h0000_0008);
+    tbl_write(WinFrerIdx, 4 * DirectFunc + 1, 32'h1);
+    recovs[DirectFunc].take_any  = 1;
+    recovs[DirectFunc].recov_seq = 16'hFFFF;
+    recovs[DirectFunc].history   = 0;
+    for (int c = 0; c < NumRcvCounters; c++) begin
+      tbl_write(WinFrerIdx, RcvCounterWord + 8 * DirectFunc + c, 32'h0);
+      rcv_counts[DirectFunc][c] = 0;
+    end
+
+    // Behind the closed gate nothing counts and nothing changes
+    send(MacExpress, DaOpen, 1, 100, 20, f);
+    settle();
+    send(MacExpress, DaShut, 1, 100, 20, f);
+    send(MacPreempt, DaShut, 1, 200, 20, f);
+    settle();
+    send(MacExpress, DaShut, 0, 0, 20, f);
+    send(MacPreempt, DaShut, 1, 101, 20, f);
+    settle();
+    expect_rcv(RcvPassed, 1, "PASSED after frames behind a closed gate");
+    expect_rcv(RcvDiscarded, 0, "DISCARDED after a duplicate behind a closed gate");
+    expect_rcv(RcvRogue, 0, "ROGUE after a rogue number behind a closed gate");
+    expect_rcv(RcvTagless, 0, "TAGLESS after a tagless frame behind a closed gate");
+    tbl_expect(WinFrerIdx, 4 * DirectFunc + 2, 32'h0000_0064, "RCV_STATE after a closed gate");
+    tbl_expect(WinFrerIdx, 4 * DirectFunc + 3, 32'h0000_0001, "RCV_HISTORY after a closed gate");
+
+    // The same frames through the open gate count once each
+    send(MacExpress, DaOpen, 1, 100, 20, f);
+    send(MacPreempt, DaOpen, 1, 200, 20, f);
+    settle();
+    send(MacExpress, DaOpen, 0, 0, 20, f);
+    settle();
+    expect_rcv(RcvDiscarded, 1, "DISCARDED after a duplicate");
+    expect_rcv(RcvRogue, 1, "ROGUE after a rogue number");
+    expect_rcv(RcvTagless, 1, "TAGLESS after a tagless frame");
+
+    // A long preemptable copy passes its decision, a short express copy
+    // decided after it ends first and commits, and the preemptable copy is
+    // refused at its commit and counted there once
+    send(MacPreempt, DaOpen, 1, 102, 80, f);
+    while (f.t_dec == 0) step();
+    send(MacExpress, DaOpen, 1, 102, 16, f);
+    settle();
+    expect_rcv(RcvPassed, 2, "PASSED after two copies");
+    expect_rcv(RcvDiscarded, 2, "DISCARDED after a copy refused at its commit");
+    expect_rcv(RcvOutOfOrder, 1, "OUT_OF_ORDER after a gap of one");
+    expect_rcv(RcvLost, 2, "LOST after a gap of one in a history of 8");
+    tbl_expect(WinFrerIdx, 4 * DirectFunc + 2, 32'h0000_0066, "RCV_STATE after two copies");
+
+    // First cycle a read sees a discard counted at the decision
+    for (int early = 1; early >= 0; early--) begin
+      longint unsigned prior = rcv_counts[DirectFunc][RcvDiscarded];
+      send(MacExpress, DaOpen, 1, 102, 20, f);
+      while (f.t_dec == 0) step();
+      read_at(f.t_dec + DecisionToCount - early, RcvCounterWord + 8 * DirectFunc + RcvDiscarded,
+              value);
+      if (value != 32'(prior + (early ? 0 : 1))) begin
+        fail($sformatf(
+             "DISCARDED reads %0d in a read %0d cycles after the decision",
+             value,
+             DecisionToCount - early
+             ));
+      end
+      settle();
+    end
+
+    // First cycle a read sees a pass counted at the commit
+    for (int early = 1; early >= 0; early--) begin
+      longint unsigned prior = rcv_counts[DirectFunc][RcvPassed];
+      send(MacExpress, DaOpen, 1, 16'(103 + 1 - early), 20, f);
+      while (f.t_end == 0) step();
+      read_at(f.t_end + EndToCount - early, RcvCounterWord + 8 * DirectFunc + RcvPassed, value);
+      if (value != 32'(prior + (early ? 0 : 1))) begin
+        fail($sformatf(
+             "PASSED reads %0d in a read %0d cycles after the end", value, EndToCount - early));
+      end
+      settle();
+    end
+    check_state();
+  endtask
+
   initial begin
     errors = 0;
     cycle = 0;
@@ -968,6 +1210,8 @@ module tb_ing_cls;
       phase(8_000, round % 2 == 1);
     end
 
+    directed_recovery();
+
     // Reset in the middle of traffic, then more traffic
     sources_on = 1'b1;
     run($urandom_range(500, 3_000));
@@ -990,9 +1234,12 @@ module tb_ing_cls;
     $display("oversize %0d blocks %0d late %0d both MACs %0d resets %0d table reads %0d",
              cov_oversize, cov_block_set, cov_late, cov_collide, cov_reset, cov_table);
     $display("filters rewritten under traffic %0d", cov_churn);
+    $display("recovery decisions behind a closed gate %0d, commits refused %0d",
+             cov_recov_uncounted, cov_commit_refused);
     if (cov_blocked == 0 || cov_gate_closed == 0 || cov_recov_discard == 0 || cov_ipv == 0
         || cov_oversize == 0 || cov_block_set == 0 || cov_verdict_discard == 0 || cov_late == 0
-        || cov_collide == 0 || cov_reset == 0 || cov_churn == 0) begin
+        || cov_collide == 0 || cov_reset == 0 || cov_churn == 0 || cov_recov_uncounted == 0
+        || cov_commit_refused == 0) begin
       fail("a case was not reached");
     end
     if (errors != 0) $fatal(1, "%0d errors", errors);
