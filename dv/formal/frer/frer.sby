@@ -1,16 +1,24 @@
+# Recovery never delivers a sequence number twice inside its history window
+# (omp_frer_deliver_check), for two functions with a history of 4, a
+# millisecond of six cycles and the counter RAM left free. prove is
+# k-induction at depth 12 and holds without a bound, with the invariants of
+# omp_frer_formal written as assertions. cover reaches a second copy of a
+# delivered number asking for its decision after a wrap or a timeout, first
+# at step 10.
+
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 21
+prove: mode prove
+prove: depth 12
 cover: mode cover
-cover: depth 16
+cover: depth 12
+timeout 300
 
 [engines]
-bmc: smtbmc bitwuzla
-cover: smtbmc bitwuzla
+smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS -D FORMAL omp_pkg.sv omp_fifo.sv omp_cnt_ram_free.sv omp_frer_vector.sv omp_frer_count.sv omp_frer_rcv.sv omp_frer_deliver_check.sv omp_frer_deliver_bind.sv omp_frer_formal.sv --top omp_frer_formal

@@ -1,4 +1,4 @@
-// Recovery proof: two functions, free traffic on both MACs, free resets
+// Recovery proof: two functions, free traffic on both MACs, free gate answers and resets
 module omp_frer_formal
   import omp_pkg::*;
 (
@@ -9,13 +9,16 @@ module omp_frer_formal
     input logic                finish_i,
     input logic [MacWidth-1:0] finish_mac_i,
     input logic                good_i,
+    input logic                count_i,
     input logic                func_i,
     input logic                seq_valid_i,
     input logic [SeqWidth-1:0] seq_i,
     input logic                tbl_i,
     input logic                tbl_reset_i,
     input logic                tbl_func_i,
-    input logic [        31:0] tbl_wdata_i
+    input logic                tbl_ms_i,
+    // Delivered number that the covers follow
+    input logic                watch_i
 );
 
   function automatic omp_cfg_t small_cfg();
@@ -27,7 +30,9 @@ module omp_frer_formal
   endfunction
 
   localparam omp_cfg_t Cfg = small_cfg();
-  localparam int unsigned HistLen = 4;
+  localparam int unsigned NumFunc = Cfg.num_recovery;
+  localparam int unsigned HistLen = Cfg.history_length;
+  localparam logic [5:0] HistLenWord = 6'd32;
 
   typedef enum logic [1:0] {
     Idle,
@@ -54,9 +59,10 @@ module omp_frer_formal
 
   omp_frer_req_t                               req;
   omp_frer_rsp_t                               rsp;
+  logic                                        rsp_count;
   omp_frer_end_t                               fin;
   omp_frer_rsp_t                               commit;
-  omp_tbl_req_t                                tbl_req_q;
+  omp_tbl_req_t                                tbl_req;
   omp_tbl_rsp_t                                tbl_rsp;
 
   // A preemptable frame neither starts nor ends while an express frame is
@@ -98,8 +104,9 @@ module omp_frer_formal
       if (may_finish) begin
         phase_q[finish_mac_i] <= Idle;
       end
+      // A frame that its stream gate discarded never ends at recovery
       if (rsp.valid) begin
-        phase_q[rsp.mac] <= rsp.pass ? Passed : Discarded;
+        phase_q[rsp.mac] <= rsp.pass && rsp_count ? Passed : Discarded;
       end
       if (req.valid) begin
         phase_q[req.mac]     <= Deciding;
@@ -112,33 +119,52 @@ module omp_frer_formal
 
   // Software: RCV_RESET, or RCV_CTRL with the full history length and a
   // reset timeout of 0 or 1 ms. valid is held until ready.
+  logic tbl_valid_q;
+  logic tbl_reset_q;
+  logic tbl_func_q;
+  logic tbl_ms_q;
+
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
-      tbl_req_q <= '0;
-    end else if (tbl_req_q.valid) begin
+      tbl_valid_q <= 1'b0;
+      tbl_reset_q <= 1'b0;
+      tbl_func_q  <= 1'b0;
+      tbl_ms_q    <= 1'b0;
+    end else if (tbl_valid_q) begin
       if (tbl_rsp.ready) begin
-        tbl_req_q.valid <= 1'b0;
+        tbl_valid_q <= 1'b0;
       end
     end else if (tbl_i) begin
-      tbl_req_q.valid <= 1'b1;
-      tbl_req_q.write <= 1'b1;
-      tbl_req_q.addr <= {11'd0, tbl_func_i, tbl_reset_i ? 2'd1 : 2'd0};
-      tbl_req_q.wdata <= tbl_reset_i ? 32'd1 : {15'd0, tbl_wdata_i[16], 10'd0, 6'd32};
+      tbl_valid_q <= 1'b1;
+      tbl_reset_q <= tbl_reset_i;
+      tbl_func_q  <= tbl_func_i;
+      tbl_ms_q    <= tbl_ms_i;
     end
+  end
+
+  always_comb begin
+    tbl_req       = '0;
+    tbl_req.valid = tbl_valid_q;
+    tbl_req.write = 1'b1;
+    tbl_req.addr  = {11'd0, tbl_func_q, tbl_reset_q ? 2'd1 : 2'd0};
+    tbl_req.wdata = tbl_reset_q ? 32'd1 : {15'd0, tbl_ms_q, 10'd0, HistLenWord};
   end
 
   omp_frer_rcv #(
       .CFG(Cfg)
   ) u_dut (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_n),
-      .req_i    (req),
-      .rsp_o    (rsp),
-      .end_i    (fin),
-      .commit_o (commit),
-      .tbl_req_i(tbl_req_q),
-      .tbl_rsp_o(tbl_rsp)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .req_i      (req),
+      .rsp_o      (rsp),
+      .rsp_count_i(rsp_count),
+      .end_i      (fin),
+      .commit_o   (commit),
+      .tbl_req_i  (tbl_req),
+      .tbl_rsp_o  (tbl_rsp)
   );
+
+  assign rsp_count = count_i && rsp.valid;
 
   // Answers arrive for frames that wait for them
   answer_expected_a :
@@ -150,6 +176,64 @@ module omp_frer_formal
   assume_tagged_a :
   assume property (@(posedge clk_i) seq_valid_i);
 
+  // Invariants for the induction. The checker's window of a function is the
+  // recovery state of the cycle before, and an express frame that passed
+  // its decision still passes on the stored state until it ends.
+  logic                             past_valid_q;
+  logic [NumFunc-1:0]               past_take_any_q;
+  logic [NumFunc-1:0][SeqWidth-1:0] past_recov_q;
+  logic [NumFunc-1:0][ HistLen-1:0] past_history_q;
+
+  always_ff @(posedge clk_i) begin
+    past_valid_q <= rst_n;
+    for (int unsigned f = 0; f < NumFunc; f++) begin
+      past_take_any_q[f] <= u_dut.state_q[f].take_any;
+      past_recov_q[f]    <= u_dut.state_q[f].recov_seq_num;
+      past_history_q[f]  <= u_dut.state_q[f].history;
+    end
+  end
+
+  function automatic logic accepts(logic take_any, logic [SeqWidth-1:0] recov,
+                                   logic [HistLen-1:0] history, logic [SeqWidth-1:0] seq);
+    logic signed [SeqWidth-1:0] distance;
+    distance = signed'(seq - recov);
+    if (take_any) begin
+      return 1'b1;
+    end
+    if (distance > 0) begin
+      return distance < signed'(SeqWidth'(HistLen));
+    end
+    return distance > -signed'(SeqWidth'(HistLen)) && !history[-distance];
+  endfunction
+
+  logic express_func;
+
+  assign express_func = func_q[MacExpress][0];
+
+  for (genvar f = 0; f < NumFunc; f++) begin : g_inv
+    config_kept_a :
+    assert property (@(posedge clk_i) !rst_n
+        || (u_dut.config_q[f].history_length == HistLenWord && !u_dut.config_q[f].take_no_sequence));
+    ghost_follows_state_a :
+    assert property (@(posedge clk_i) !rst_n || !past_valid_q
+        || (u_dut.u_deliver_check.any_q[f] == past_take_any_q[f]
+        && (past_take_any_q[f] || (u_dut.u_deliver_check.top_q[f] == past_recov_q[f]
+        && u_dut.u_deliver_check.seen_q[f] == past_history_q[f]))));
+  end
+
+  express_still_passes_a :
+  assert property (@(posedge clk_i) !rst_n || phase_q[MacExpress] != Passed || accepts(
+      u_dut.state_q[express_func].take_any,
+      u_dut.state_q[express_func].recov_seq_num,
+      u_dut.state_q[express_func].history,
+      seq_q[MacExpress]
+  ));
+
+  // The request queue's pointers agree with its fill level
+  request_queue_pointers_a :
+  assert property (@(posedge clk_i) !rst_n || (u_dut.u_requests.count_q <= 2'd2
+      && u_dut.u_requests.wr_ptr_q == (u_dut.u_requests.rd_ptr_q ^ u_dut.u_requests.count_q[0])));
+
   // Reachability
   cover_preempt_delivered_c :
   cover property (@(posedge clk_i) rst_n && commit.valid && commit.pass && commit.mac == MacWidth'(MacPreempt));
@@ -157,5 +241,50 @@ module omp_frer_formal
   cover property (@(posedge clk_i) rst_n && commit.valid && !commit.pass);
   cover_duplicate_discarded_c :
   cover property (@(posedge clk_i) rst_n && rsp.valid && !rsp.pass && phase_q[MacPreempt] == Passed);
+
+  // A delivered number, chosen freely, and a second copy of it that asks
+  // for a decision after the function wrapped or was reset
+  logic                watch_q;
+  logic                watch_func_q;
+  logic [SeqWidth-1:0] watch_seq_q;
+  logic                wrapped_q;
+  logic                timed_out_q;
+  logic                delivered;
+  logic                timeout;
+
+  assign delivered = u_dut.u_deliver_check.deliver;
+  assign timeout = u_dut.read_q.op.valid && u_dut.read_q.op.kind == 2'd2
+      && u_dut.compute_write && u_dut.compute_state.take_any;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      watch_q      <= 1'b0;
+      watch_func_q <= 1'b0;
+      watch_seq_q  <= '0;
+      wrapped_q    <= 1'b0;
+      timed_out_q  <= 1'b0;
+    end else if (!watch_q) begin
+      if (delivered && watch_i) begin
+        watch_q      <= 1'b1;
+        watch_func_q <= u_dut.u_deliver_check.func[0];
+        watch_seq_q  <= u_dut.u_deliver_check.seq;
+      end
+    end else begin
+      if (delivered && u_dut.u_deliver_check.func[0] == watch_func_q
+          && watch_seq_q[SeqWidth-1] && !u_dut.u_deliver_check.seq[SeqWidth-1]) begin
+        wrapped_q <= 1'b1;
+      end
+      if (timeout && u_dut.read_q.op.func[0] == watch_func_q) begin
+        timed_out_q <= 1'b1;
+      end
+    end
+  end
+
+  cover_copy_after_wrap_c :
+  cover property (@(posedge clk_i) rst_n && req.valid && watch_q && wrapped_q
+      && req.func[0] == watch_func_q && req.seq == watch_seq_q);
+  cover_copy_after_timeout_c :
+  cover property (@(posedge clk_i) rst_n && req.valid && watch_q && timed_out_q
+      && req.func[0] == watch_func_q && req.seq == watch_seq_q);
 
 endmodule
