@@ -680,10 +680,12 @@ package omp_cls_ref_pkg;
       end
       if (frame.recov_pending && frame.good) begin
         // A tagless frame taken by TAKE_NO_SEQUENCE counts as passed and
-        // leaves the state alone. Otherwise the check is repeated on the
+        // reloads the reset timer only. Otherwise the check is repeated on the
         // committed state, written if it passes and counted once if not.
-        if (!frame.seq_valid) frer[frame.recov].count[RcvPassed]++;
-        else if (!frer[frame.recov].recover(frame.seq, 1'b1, 1'b1)) begin
+        if (!frame.seq_valid) begin
+          frer[frame.recov].count[RcvPassed]++;
+          frer[frame.recov].remaining = frer[frame.recov].reset_ms;
+        end else if (!frer[frame.recov].recover(frame.seq, 1'b1, 1'b1)) begin
           if (frame.preemptable) frame.delivered = 1'b0;
         end
       end
