@@ -3,13 +3,15 @@
 // Selection and the MAC merge are connected as in the top. The queue manager
 // and the gate list engine are replaced by free inputs held to the behaviour
 // the real units guarantee, and the clock enable follows the exact word rate
-// of the link at the 1.876 ns clock. Every assumption is an assume property
-// below, under its own label.
+// of the link at the 1.876 ns clock or, with CeHigh, is held high. Every
+// assumption is an assume property below, under its own label.
 module omp_tx_formal
   import omp_pkg::*;
 #(
     parameter int unsigned SpeedCode = 2,
     parameter int unsigned MinLen = 20,
+    parameter int unsigned CfgMinFrameBytes = 60,
+    parameter int unsigned CfgFragStepBytes = 64,
     parameter int unsigned MaxLen = 200,
     parameter int unsigned OpenNsWidth = 12,
     parameter int unsigned ActiveClasses = NumClasses,
@@ -24,6 +26,7 @@ module omp_tx_formal
     parameter int unsigned CyclesPerMs = 16,
     parameter bit CheckGate = 1'b1,
     parameter bit CheckWait = 1'b1,
+    parameter bit CeHigh = 1'b0,
     localparam int unsigned PsWidth = 10,
     localparam int unsigned PhaseWidth = 13
 ) (
@@ -72,6 +75,8 @@ module omp_tx_formal
     omp_cfg_t cfg;
     cfg = OmpDefaultCfg;
     cfg.cycles_per_ms = CyclesPerMs;
+    cfg.min_frame_bytes = CfgMinFrameBytes;
+    cfg.frag_step_bytes = CfgFragStepBytes;
     return cfg;
   endfunction
 
@@ -143,7 +148,7 @@ module omp_tx_formal
   logic                  tx_ce;
 
   assign ce_sum = {1'b0, ce_acc_q} + (PhaseWidth + 1)'(CeStep);
-  assign tx_ce  = ce_sum >= (PhaseWidth + 1)'(CeDenominator);
+  assign tx_ce  = CeHigh || ce_sum >= (PhaseWidth + 1)'(CeDenominator);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -461,6 +466,7 @@ module omp_tx_formal
 
   // Properties
   omp_tx_props #(
+      .CFG                   (FormalCfg),
       .xgmii_t               (omp_xgmii_t),
       .ChannelFirstWordCycles(ChannelFirstWordCycles),
       .CheckGate             (CheckGate),
@@ -476,5 +482,54 @@ module omp_tx_formal
       .xgmii_i             (xgmii_tx),
       .wire_gates_i        (wire_gates)
   );
+
+  // Express start given while the preemptable MAC holds a frame. The wait
+  // that follows can overrun no sooner than one allowance later.
+  if (CheckWait) begin : g_wait_cover
+    express_behind_preempt_c :
+    cover property (@(posedge clk_i) rst_ni && sel_cmd.emac_start && !mm_stat.pmac_free &&
+        mm_stat.preempt_active);
+  end
+
+  // A frame that would still be sending at the close, had it started: its
+  // head was ready under an open gate with its MAC free, and its wire time at
+  // 10 Gb/s (0.8 ns a byte) was longer than the run left
+  logic [NumClasses-1:0] unfit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unfit_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NumClasses; c++) begin
+        int unsigned wire_bytes;
+        wire_bytes = PreambleBytes + FcsBytes + ((32'(head_len_i[c]) < CfgMinFrameBytes) ?
+            CfgMinFrameBytes : 32'(head_len_i[c]));
+        unfit_q[c] <= head_valid_i[c] && view_open[c] && !endless_i[c] && count_q > 8'd3 &&
+            !restarting_i && (preemptable_i[c] ? mm_stat.pmac_free && !hold_i &&
+            !mm_stat.pmac_suspended : mm_stat.emac_free) &&
+            32'(run_ns_i[c]) * 5 < wire_bytes * 4;
+      end
+    end
+  end
+
+  // A preemptable frame cut for an express frame and still suspended when its
+  // gate closes, the frame that would still be sending had it not been cut
+  logic [NumClasses-1:0] wire_gates_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wire_gates_q <= '1;
+    end else begin
+      wire_gates_q <= wire_gates;
+    end
+  end
+
+  if (CheckGate) begin : g_gate_cover
+    unfit_at_close_c :
+    cover property (@(posedge clk_i) rst_ni && |(unfit_q & view_open_q & ~view_open));
+    cut_at_close_c :
+    cover property (@(posedge clk_i) rst_ni && mm_stat.pmac_suspended &&
+        wire_gates_q[mm_stat.pmac_tc] && !wire_gates[mm_stat.pmac_tc]);
+  end
 
 endmodule

@@ -9,6 +9,7 @@
 module omp_tx_props
   import omp_pkg::*;
 #(
+    parameter omp_cfg_t CFG = OmpDefaultCfg,
     parameter type xgmii_t = omp_xgmii_t,
     parameter int unsigned ChannelFirstWordCycles = 3,
     parameter bit CheckGate = 1'b1,
@@ -161,8 +162,9 @@ module omp_tx_props
   logic                 express_start;
   logic                 wait_overrun;
 
-  assign wait_limit = WaitWidth'((ExpressWaitBaseBytes + GuardSlackBytes) / 4) +
-      WaitWidth'(ExpressWaitStepBytes / 4) * WaitWidth'(add_frag_size_i);
+  assign wait_limit = WaitWidth'((express_wait_bytes(
+      CFG.min_frame_bytes, CFG.frag_step_bytes, 32'(add_frag_size_i)
+  ) + GuardSlackBytes) / 4);
   assign express_start = waiting_q && candidate_q && tx_ce_i && start_code == CodeSfd;
   assign wait_overrun = waiting_q && !excused_q && !candidate_q && tx_ce_i &&
       wait_ce_q >= wait_limit;
@@ -262,8 +264,6 @@ module omp_tx_props
     start_code_known_a :
     assert property (@(posedge clk_i)
         !rst_ni || !(tx_ce_i && phase_q == WirePreamble && start_code == CodeNone));
-    close_after_frame_c :
-    cover property (@(posedge clk_i) rst_ni && |close_after_frame);
   end
   if (CheckWait) begin : g_wait_check
     express_wait_a :
@@ -272,14 +272,18 @@ module omp_tx_props
     cover property (@(posedge clk_i) rst_ni && express_start && during_fragment_q);
   end
 `else
-  gate_closed_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) frame_byte |-> wire_gates_i[class_q]);
+  if (CheckGate) begin : g_gate_check
+    gate_closed_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) frame_byte |-> wire_gates_i[class_q]);
+  end
   start_code_known_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       tx_ce_i && phase_q == WirePreamble |-> start_code != CodeNone);
-  express_wait_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      waiting_q && !excused_q && !candidate_q && tx_ce_i |-> wait_ce_q < wait_limit);
+  if (CheckWait) begin : g_wait_check
+    express_wait_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        waiting_q && !excused_q && !candidate_q && tx_ce_i |-> wait_ce_q < wait_limit);
+  end
 
   for (genvar c = 0; c < NumClasses; c++) begin : g_close_cover
     close_after_frame_c :

@@ -1,11 +1,13 @@
 #!/usr/bin/env python3
-"""Run every SymbiYosys task under dv/formal and summarize the results."""
+"""Run every SymbiYosys task under dv/formal, and with --planted the planted bugs."""
 
 import argparse
 import concurrent.futures
 import os
 import pathlib
 import re
+import resource
+import shutil
 import signal
 import subprocess
 import sys
@@ -13,133 +15,195 @@ import time
 
 HERE = pathlib.Path(__file__).resolve().parent
 ROOT = HERE.parent.parent
-LIMIT_SECONDS = 1800
-VERDICT = {"PASS": "pass", "FAIL": "FAIL", "UNKNOWN": "UNDECIDED",
-           "TIMEOUT": "TIMEOUT"}
+PLANTED = HERE / "planted_bugs.tsv"
+LIMIT_SECONDS = 900
+
+# One setup per property, each with a proof task (bmc or prove) and a cover
+REQUIRED = ["reassembly/reassembly.sby", "tx_gate.sby", "tx_wait.sby", "frer/frer.sby"]
 
 
-def sby_query(option, sby, task=""):
-    return subprocess.run(["sby", option, str(sby)] + ([task] if task else []),
-                          capture_output=True, text=True, check=True).stdout
-
-
-def section(cfg, name):
-    body = cfg.split(f"[{name}]", 1)
-    return body[1].split("\n[", 1)[0] if len(body) > 1 else ""
+def sby_text(args):
+    return subprocess.run(["sby"] + args, capture_output=True, text=True,
+                          check=True).stdout
 
 
 def option(cfg, name):
-    for line in section(cfg, "options").splitlines():
+    body = cfg.split("[options]", 1)[-1].split("\n[", 1)[0]
+    for line in body.splitlines():
         words = line.split()
         if len(words) >= 2 and words[0] == name:
             return words[1]
     return None
 
 
-def run_dir(sby, cfg):
-    # A setup names its files relative to its own folder or to the
-    # repository root, so run it from whichever holds every one.
-    files = [line.split()[-1] for line in section(cfg, "files").splitlines()
+def run_dir(sby, cfg, root):
+    # A setup names its files relative to its own folder or to the root
+    body = cfg.split("[files]", 1)[-1].split("\n[", 1)[0]
+    files = [line.split()[-1] for line in body.splitlines()
              if line.strip() and not line.lstrip().startswith("#")]
-    for base in (sby.parent, ROOT):
+    for base in (sby.parent, root):
         if files and all((base / f).is_file() for f in files):
             return base
     return None
 
 
-def run_task(sby, task, build, limit):
-    name = sby.stem + (f"_{task}" if task else "")
-    try:
-        cfg = sby_query("--dumpcfg", sby, task)
-    except (OSError, subprocess.CalledProcessError):
-        return name, "?", "?", "ERROR", "unreadable setup", 0.0
-    mode = option(cfg, "mode") or "?"
-    depth = option(cfg, "depth") or ("-" if mode == "prove" else "20")
-    # sby stops at its own timeout, so the runner waits a little longer
-    own_limit = option(cfg, "timeout")
-    limit = int(own_limit) if own_limit else limit
-    wait = limit + 60 if own_limit else limit
-    cwd = run_dir(sby, cfg)
+def run_task(key, root, workdir):
+    """Run one task, return (key, verdict, depth, seconds, note)."""
+    path, task = key.split(":")
+    sby = root / "dv" / "formal" / path
     start = time.monotonic()
-    if cwd is None:
-        return name, mode, depth, "ERROR", "source files not found", 0.0
-
-    workdir = build / name
-    command = ["sby", "-f", "-d", str(workdir), str(sby.relative_to(cwd))]
-    # abc can hang when TERM is unset and TMPDIR is a long path
-    env = dict(os.environ, TMPDIR="/tmp")
-    proc = subprocess.Popen(command + ([task] if task else []), cwd=cwd,
-                            env=env, stdout=subprocess.PIPE,
-                            stderr=subprocess.STDOUT, text=True,
-                            start_new_session=True)
     try:
-        log, _ = proc.communicate(timeout=wait)
+        cfg = sby_text(["--dumpcfg", str(sby), task])
+    except (OSError, subprocess.CalledProcessError):
+        return key, "ERROR", "-", 0.0, "setup unreadable"
+    mode = option(cfg, "mode")
+    limit = int(option(cfg, "timeout") or LIMIT_SECONDS)
+    cwd = run_dir(sby, cfg, root)
+    if cwd is None:
+        return key, "ERROR", "-", 0.0, "source files missing"
+    # abc can hang when TMPDIR is a long path
+    env = dict(os.environ, TMPDIR="/tmp")
+    proc = subprocess.Popen(
+        ["sby", "-f", "-d", str(workdir), str(sby.relative_to(cwd)), task],
+        cwd=cwd, env=env, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+        text=True, start_new_session=True)
+    try:
+        log = proc.communicate(timeout=limit + 60)[0]
     except subprocess.TimeoutExpired:
-        # sby stops its engines on SIGTERM, a group kill would orphan them
+        # sby stops its engines on SIGTERM, a group kill is the last resort
         proc.terminate()
         try:
             log = proc.communicate(timeout=30)[0]
         except subprocess.TimeoutExpired:
             os.killpg(proc.pid, signal.SIGKILL)
             log = proc.communicate()[0]
-        log += "\nDONE (TIMEOUT, stopped by runner)\n"
+        log += "\nDONE (TIMEOUT, stopped by the runner)\n"
     seconds = time.monotonic() - start
-    (build / f"{name}.log").write_text(log)
+    workdir.parent.mkdir(parents=True, exist_ok=True)
+    pathlib.Path(f"{workdir}.log").write_text(log)
 
     done = re.findall(r"DONE \((\w+)", log)
-    result = VERDICT.get(done[-1], "ERROR") if done else "ERROR"
-    notes = [f"{a} at step {s}" for a, s in
-             re.findall(r"failed assertion (\S+) .* step (\d+)", log)]
-    steps = [int(s) for s in
-             re.findall(r"reached cover statement .* step (\d+)", log)]
-    if mode == "cover" and steps:
-        notes.append(f"deepest cover at step {max(steps)}")
-    if result == "TIMEOUT":
-        notes.append(f"limit {limit} s")
-    if result == "ERROR":
-        notes.append(f"see {build / (name + '.log')}")
-    return name, mode, depth, result, ", ".join(notes), seconds
+    verdict = done[-1] if done else "ERROR"
+    fails = re.findall(r"failed assertion (\S+) .*?step (\d+)", log)
+    reached = [int(s) for s in re.findall(r"[Rr]eached cover statement .*?step (\d+)", log)]
+    note = ""
+    if mode == "prove":
+        depth = "unbounded"
+    elif mode == "cover":
+        depth = f"cover {max(reached)}" if reached else "cover -"
+    else:
+        depth = f"bmc {option(cfg, 'depth')}"
+    if fails:
+        note = f"{fails[0][0]} fails at step {fails[0][1]}"
+    elif verdict == "TIMEOUT":
+        note = f"limit {limit} s"
+    elif verdict not in ("PASS", "FAIL"):
+        note = f"see {workdir}.log"
+    return key, verdict, depth, seconds, note
+
+
+def planted_rows():
+    lines = [line for line in PLANTED.read_text().splitlines()
+             if line.strip() and not line.startswith("#")]
+    header = lines[0].split("\t")
+    if header != ["id", "proof", "file", "old", "new", "note"]:
+        raise SystemExit(f"{PLANTED.name}: unexpected header {header}")
+    rows = []
+    for line in lines[1:]:
+        fields = line.split("\t")
+        if len(fields) != len(header):
+            raise SystemExit(f"{PLANTED.name}: unparsed line: {line}")
+        rows.append(dict(zip(header, fields)))
+    return rows
+
+
+def plant(row, copy):
+    """Copy the RTL and the proofs, apply one bug, return an error or None."""
+    shutil.rmtree(copy, ignore_errors=True)
+    shutil.copytree(ROOT / "rtl", copy / "rtl")
+    shutil.copytree(HERE, copy / "dv" / "formal",
+                    ignore=shutil.ignore_patterns("__pycache__"))
+    target = copy / row["file"]
+    if not target.is_file():
+        return f"no file {row['file']}"
+    lines = target.read_text().split("\n")
+    hits = [n for n, line in enumerate(lines) if line.strip() == row["old"].strip()]
+    if len(hits) != 1:
+        return f"old text found on {len(hits)} lines"
+    indent = lines[hits[0]][:len(lines[hits[0]]) - len(lines[hits[0]].lstrip())]
+    lines[hits[0]] = indent + row["new"].strip()
+    target.write_text("\n".join(lines))
+    return None
+
+
+def make_jobs():
+    flags = re.search(r"(?:^|\s)-j(\d*)", os.environ.get("MAKEFLAGS", ""))
+    if flags and flags.group(1):
+        return int(flags.group(1))
+    return os.cpu_count() or 1
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=str(ROOT / "build" / "formal"))
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
-    parser.add_argument("--limit", type=int, default=LIMIT_SECONDS,
-                        help="seconds per task where the setup sets none")
-    parser.add_argument("only", nargs="*", help="file stems or stem_task names")
+    parser.add_argument("--jobs", type=int, default=0)
+    parser.add_argument("--planted", action="store_true",
+                        help="also require every planted bug to fail its proof")
+    parser.add_argument("only", nargs="*", help="tasks as path:task")
     opts = parser.parse_args()
     build = pathlib.Path(opts.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
+    jobs = opts.jobs or make_jobs()
+    wall = time.monotonic()
 
-    work = []
+    found = []
+    failed = []
     for sby in sorted(HERE.rglob("*.sby")):
-        if build in sby.parents:
-            continue
-        try:
-            tasks = sby_query("--dumptasks", sby).split() or [""]
-        except (OSError, subprocess.CalledProcessError):
-            tasks = [None]
-        for task in tasks:
-            name = sby.stem + (f"_{task}" if task else "")
-            if not opts.only or sby.stem in opts.only or name in opts.only:
-                work.append((sby, task))
+        if build not in sby.parents:
+            path = sby.relative_to(HERE).as_posix()
+            try:
+                found += [f"{path}:{t}" for t in sby_text(["--dumptasks", str(sby)]).split()]
+            except (OSError, subprocess.CalledProcessError):
+                failed.append(f"{path}: task list unreadable")
+    for path in REQUIRED:
+        tasks = [key.split(":")[1] for key in found if key.split(":")[0] == path]
+        if "cover" not in tasks or not {"bmc", "prove"} & set(tasks):
+            failed.append(f"{path}: proof or cover task missing")
+    work = [(key, ROOT, build / key.replace("/", "_").replace(".sby:", "_"), "PASS")
+            for key in found if not opts.only or key in opts.only]
 
-    passed = failed = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
-        jobs = [pool.submit(run_task, sby, task, build, opts.limit)
-                for sby, task in work if task is not None]
-        failed += sum(task is None for _, task in work)
-        for sby, task in work:
-            if task is None:
-                print(f"{sby.stem:24} ?       ?     ERROR  unreadable setup")
-        for job in concurrent.futures.as_completed(jobs):
-            name, mode, depth, result, note, seconds = job.result()
-            print(f"{name:24} {mode:7} {depth:>5} {result:9} {seconds:6.0f} s"
-                  + (f"  {note}" if note else ""), flush=True)
-            passed += result == "pass"
-            failed += result != "pass"
-    print(f"{passed} passed, {failed} failed")
+    if opts.planted:
+        for row in planted_rows():
+            copy = build / "planted" / row["id"]
+            error = plant(row, copy)
+            if row["proof"] not in found:
+                error = f"no proof {row['proof']}"
+            if error:
+                failed.append(f"planted {row['id']}: {error}")
+                continue
+            work.append((row["proof"], copy, copy / "run", "FAIL"))
+
+    print("task\tstatus\tdepth\ttime\tnote", flush=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        runs = {pool.submit(run_task, key, root, workdir): (root, want)
+                for key, root, workdir, want in work}
+        for run in concurrent.futures.as_completed(runs):
+            root, want = runs[run]
+            key, verdict, depth, seconds, note = run.result()
+            name = key if root == ROOT else f"planted {root.name} on {key}"
+            status = verdict
+            if want == "FAIL":
+                status = "caught" if verdict == "FAIL" else f"{verdict}, not caught"
+            print(f"{name}\t{status}\t{depth}\t{seconds:.0f} s\t{note}", flush=True)
+            if verdict != want:
+                failed.append(f"{name}: {verdict}")
+
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"wall {(time.monotonic() - wall) / 60:.1f} min, "
+          f"{(usage.ru_utime + usage.ru_stime) / 60:.1f} core-min, {jobs} jobs")
+    for line in failed:
+        print(f"FAILED {line}")
+    print("formal passed" if not failed and work else "formal failed")
     return 1 if failed or not work else 0
 
 

@@ -1,7 +1,12 @@
 // Synchronous FIFO in flops with valid/ready on both sides
+//
+// With RegisteredOut set the head word is also held in a register of its
+// own, loaded with the word that the next cycle shows. The output then comes
+// straight from a flop instead of the read mux, at the same cycle timing.
 module omp_fifo #(
     parameter int unsigned Width = 32,
     parameter int unsigned Depth = 4,
+    parameter bit RegisteredOut = 1'b0,
     localparam int unsigned CountWidth = $clog2(Depth + 1)
 ) (
     input  logic                  clk_i,
@@ -25,7 +30,6 @@ module omp_fifo #(
 
   assign in_ready_o  = count_q != CountWidth'(Depth);
   assign out_valid_o = count_q != '0;
-  assign out_data_o  = mem_q[rd_ptr_q];
   assign count_o     = count_q;
   assign push        = in_valid_i && in_ready_o;
   assign pop         = out_valid_o && out_ready_i;
@@ -60,6 +64,30 @@ module omp_fifo #(
     end
   end
 
+  // Head word. After a pop the head is the next entry, or the word pushed
+  // now when only one was held. Without a pop it is the word pushed into an
+  // empty FIFO, or the head as it stands.
+  if (RegisteredOut) begin : g_head
+    logic [Width-1:0] head_q;
+    logic [Width-1:0] head_d;
+
+    always_comb begin
+      if (pop) begin
+        head_d = (count_q == CountWidth'(1)) ? in_data_i : mem_q[next_ptr(rd_ptr_q)];
+      end else begin
+        head_d = (count_q == '0) ? in_data_i : head_q;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      head_q <= head_d;
+    end
+
+    assign out_data_o = head_q;
+  end else begin : g_head_mux
+    assign out_data_o = mem_q[rd_ptr_q];
+  end
+
 `ifndef SYNTHESIS
   count_in_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CountWidth'(Depth));
@@ -68,6 +96,8 @@ module omp_fifo #(
       (count_q == '0 || count_q == CountWidth'(Depth)) |-> wr_ptr_q == rd_ptr_q);
   data_known_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> !$isunknown(out_data_o));
+  head_matches_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> out_data_o == mem_q[rd_ptr_q]);
 `endif
 
 endmodule

@@ -22,6 +22,8 @@ package omp_pkg;
     int unsigned descriptors;
     int unsigned ingress_lines;
     int unsigned max_frame_bytes;
+    int unsigned min_frame_bytes;
+    int unsigned frag_step_bytes;
     int unsigned num_streams;
     int unsigned num_recovery;
     int unsigned history_length;
@@ -42,6 +44,8 @@ package omp_pkg;
       descriptors: 512,
       ingress_lines: 1024,
       max_frame_bytes: 1528,
+      min_frame_bytes: 60,
+      frag_step_bytes: 64,
       num_streams: 128,
       num_recovery: 64,
       history_length: 32,
@@ -77,6 +81,15 @@ package omp_pkg;
   localparam int unsigned GuardSlackBytes = 28;
   localparam int unsigned ExpressWaitBaseBytes = 160;
   localparam int unsigned ExpressWaitStepBytes = 64;
+
+  // Express wait allowance in bytes. The uncut piece grows byte for byte with
+  // the minimum frame and the fragment step, so a proof that shrinks them
+  // shrinks the allowance alike. It is the figure above at the default sizes.
+  function automatic int unsigned express_wait_bytes(
+      int unsigned min_frame_bytes, int unsigned frag_step_bytes, int unsigned frag_size);
+    return ExpressWaitBaseBytes - MinFrameBytes - ExpressWaitStepBytes + min_frame_bytes +
+        frag_step_bytes * (frag_size + 1);
+  endfunction
 
   // Config change calculator ports, the gate list engine first
   localparam int unsigned NumCcPorts = 2;

@@ -25,7 +25,7 @@ module omp_mm_rx
 
   localparam int unsigned ByteCountWidth = LenWidth + 1;
   localparam int unsigned PacketCountWidth = 7;
-  localparam int unsigned MinPacketBytes = MinFrameBytes + FcsBytes;
+  localparam int unsigned MinPacketBytes = CFG.min_frame_bytes + FcsBytes;
   localparam int unsigned MaxDataBytes = CFG.max_frame_bytes - FcsBytes;
   localparam logic [31:0] CrcInit = 32'hFFFF_FFFF;
   localparam logic [31:0] MCrcMask = 32'hFFFF_0000;

@@ -8,6 +8,7 @@
 module omp_mm_frag
   import omp_pkg::*;
 #(
+    parameter omp_cfg_t CFG = OmpDefaultCfg,
     localparam int unsigned ByteCountWidth = LenWidth + 1
 ) (
     input  logic                               clk_i,
@@ -84,7 +85,8 @@ module omp_mm_frag
 
   omp_fifo #(
       .Width($bits(look_word_t)),
-      .Depth(Lookahead)
+      .Depth(Lookahead),
+      .RegisteredOut(1'b1)
   ) u_lookahead (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -118,8 +120,8 @@ module omp_mm_frag
   logic [ByteCountWidth-1:0] first_len_pad;
 
   assign first_len = ByteCountWidth'(chan_i.len);
-  assign first_len_pad = (first_len < ByteCountWidth'(MinFrameBytes)) ?
-      ByteCountWidth'(MinFrameBytes) : first_len;
+  assign first_len_pad = (first_len < ByteCountWidth'(CFG.min_frame_bytes)) ?
+      ByteCountWidth'(CFG.min_frame_bytes) : first_len;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -147,9 +149,9 @@ module omp_mm_frag
       if (chan_i.first) begin
         len_known_q   <= 1'b1;
         len_pad_q     <= first_len_pad;
-        last_cut_q    <= first_len_pad - ByteCountWidth'(MinFrameBytes);
-        next_cut_q    <= first_len_pad - ByteCountWidth'(MinFrameBytes) - WordBytes;
-        next_cut_ok_q <= first_len_pad >= ByteCountWidth'(MinFrameBytes) + WordBytes;
+        last_cut_q    <= first_len_pad - ByteCountWidth'(CFG.min_frame_bytes);
+        next_cut_q    <= first_len_pad - ByteCountWidth'(CFG.min_frame_bytes) - WordBytes;
+        next_cut_ok_q <= first_len_pad >= ByteCountWidth'(CFG.min_frame_bytes) + WordBytes;
         whole_wire_q  <= LimitWidth'(first_len_pad) + FragmentOverhead;
       end
       if (chan_i.last) begin
@@ -193,7 +195,7 @@ module omp_mm_frag
   logic                      legal_next;
   logic                      next_fits;
 
-  assign min_frag = ByteCountWidth'(64 * (32'(add_frag_size_i) + 1) - 4);
+  assign min_frag = ByteCountWidth'(CFG.frag_step_bytes * (32'(add_frag_size_i) + 1) - 4);
   assign min_frag_before = min_frag - WordBytes;
   assign rem_ok_now = len_known_q && sent_i <= last_cut_q;
   assign rem_ok_next = len_known_q && next_cut_ok_q && sent_i <= next_cut_q;
@@ -255,7 +257,7 @@ module omp_mm_frag
   legal_really_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       legal_o |-> frag_bytes_i >= min_frag && frag_bytes_i[1:0] == 2'b00 &&
-          len_pad_q - sent_i >= ByteCountWidth'(MinFrameBytes));
+          len_pad_q - sent_i >= ByteCountWidth'(CFG.min_frame_bytes));
   one_frame_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) last_in_q |-> !open_q);
 `endif

@@ -29,8 +29,8 @@ module omp_mm_tx
 );
 
   localparam int unsigned ByteCountWidth = LenWidth + 1;
-  localparam int unsigned ZeroWords = MinFrameBytes / 4;
-  localparam int unsigned PadLastOffset = MinFrameBytes - 4;
+  localparam int unsigned ZeroWords = CFG.min_frame_bytes / 4;
+  localparam int unsigned PadLastOffset = CFG.min_frame_bytes - 4;
   localparam logic [31:0] CrcInit = 32'hFFFF_FFFF;
   localparam logic [31:0] MCrcMask = 32'hFFFF_0000;
   localparam logic [7:0] PreambleByte = 8'h55;
@@ -46,11 +46,11 @@ module omp_mm_tx
     return ~crc ^ MCrcMask;
   endfunction
 
-  localparam logic [31:0] ZerosMCrc = zeros_mcrc(MinFrameBytes);
+  localparam logic [31:0] ZerosMCrc = zeros_mcrc(CFG.min_frame_bytes);
 
   function automatic logic [15:0] hold_advance(int unsigned picoseconds, int unsigned frag_size);
     int unsigned bytes;
-    bytes = ExpressWaitBaseBytes + ExpressWaitStepBytes * frag_size;
+    bytes = express_wait_bytes(CFG.min_frame_bytes, CFG.frag_step_bytes, frag_size);
     return 16'((bytes * picoseconds + 999) / 1000);
   endfunction
 
@@ -411,7 +411,9 @@ module omp_mm_tx
     chan_ctl_o[MacPreempt] = p_chan_ctl;
   end
 
-  omp_mm_frag u_frag (
+  omp_mm_frag #(
+      .CFG(CFG)
+  ) u_frag (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .speed_i        (ctrl_i.speed),
@@ -717,7 +719,7 @@ module omp_mm_tx
   cut_legal_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       p_cut_step |-> preempt_active && p_smd_q && frag_legal &&
-          p_frag_bytes_q >= ByteCountWidth'(MinFrameBytes) &&
+          p_frag_bytes_q >= ByteCountWidth'(CFG.min_frame_bytes) &&
           p_frag_bytes_q[1:0] == 2'b00 && !(src_valid && src_last));
   preempt_never_dry_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) underrun_step |-> src_q != SrcPreempt);
@@ -791,8 +793,9 @@ module omp_mm_tx
           chk_age_ps_q[mac]  <= '0;
           chk_limit_ps_q[mac] <= GuardSlackBytes * byte_ps(ctrl_i.speed);
           if (mac == MacExpress && preempt_mid_frame) begin
-            chk_limit_ps_q[mac] <= (ExpressWaitBaseBytes + ExpressWaitStepBytes *
-                32'(ctrl_i.add_frag_size) + GuardSlackBytes) * byte_ps(ctrl_i.speed);
+            chk_limit_ps_q[mac] <= (express_wait_bytes(CFG.min_frame_bytes, CFG.frag_step_bytes,
+                                                       32'(ctrl_i.add_frag_size)) +
+                                    GuardSlackBytes) * byte_ps(ctrl_i.speed);
           end
         end
       end

@@ -33,7 +33,7 @@ module omp_tx_sel
   localparam int unsigned BudgetWidth = 16;
   localparam int unsigned StaleNs = 2;
   localparam int unsigned FrameOverheadBytes = PreambleBytes + FcsBytes;
-  localparam int unsigned PieceStepBytes = 64;
+  localparam int unsigned PieceStepBytes = CFG.frag_step_bytes;
   localparam logic [RoomWidth-1:0] RoomMax = '1;
   localparam logic [BudgetWidth-1:0] BudgetMax = BudgetNone - 1'b1;
 
@@ -98,7 +98,7 @@ module omp_tx_sel
         stale_scaled = 5 * StaleNs;
       end
     endcase
-    wait_bytes = ExpressWaitBaseBytes + ExpressWaitStepBytes * 32'(add_frag_size_q);
+    wait_bytes = express_wait_bytes(CFG.min_frame_bytes, CFG.frag_step_bytes, 32'(add_frag_size_q));
     rate.budget_offset = ScaledWidth'(stale_scaled + rate_divisor * GuardSlackBytes);
     rate.room_offset = ScaledWidth'(stale_scaled + rate_divisor * (GuardSlackBytes + FrameOverheadBytes));
     rate.wait_offset = rate.room_offset + ScaledWidth'(rate_divisor * wait_bytes);
@@ -245,8 +245,8 @@ module omp_tx_sel
   for (genvar c = 0; c < NumClasses; c++) begin : g_fit
     logic [RoomWidth-1:0] frame_bytes;
 
-    assign frame_bytes = (head_i[c].len < LenWidth'(MinFrameBytes)) ?
-        RoomWidth'(MinFrameBytes) : RoomWidth'(head_i[c].len);
+    assign frame_bytes = (head_i[c].len < LenWidth'(CFG.min_frame_bytes)) ?
+        RoomWidth'(CFG.min_frame_bytes) : RoomWidth'(head_i[c].len);
     assign fits_alone[c] = frame_bytes <= room_q[c];
     assign fits_waiting[c] = frame_bytes <= wait_room_q[c];
     assign ready[c] = head_i[c].valid && gate_i.open[c];
@@ -312,8 +312,8 @@ module omp_tx_sel
 
   // A legal first piece is 64 x (1 + addFragSize) bytes on the wire
   assign piece_room = RoomWidth'(PieceStepBytes * (1 + 32'(add_frag_size)) - FcsBytes);
-  assign piece_remaining = RoomWidth'(MinFrameBytes + PieceStepBytes * (1 + 32'(add_frag_size)) -
-                                      FcsBytes);
+  assign piece_remaining = RoomWidth'(CFG.min_frame_bytes + PieceStepBytes *
+                                      (1 + 32'(add_frag_size)) - FcsBytes);
 
   assign tracking = mm_stat_i.pmac_suspended && !pmac_taken && !abandon_taken;
   assign suspended_tc = mm_stat_i.pmac_tc;

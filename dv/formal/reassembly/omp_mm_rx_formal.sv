@@ -1,21 +1,24 @@
 // Reassembly proof: free mPacket source, receiver and checker at words_o
 module omp_mm_rx_formal
   import omp_pkg::*;
-(
-    input logic        clk_i,
+#(
+    parameter int unsigned FragBytes = 8,
+    parameter bit CleanLink = 1'b0
+) (
+    input logic       clk_i,
     // Free choices of the source, taken at the gap before an mPacket
-    input logic        hold_gap_i,
-    input logic        express_i,
-    input logic        abandon_i,
-    input logic        drop_i,
-    input logic [ 1:0] frag_count_i,
-    input logic [ 2:0] final_extra_i,
+    input logic       hold_gap_i,
+    input logic       express_i,
+    input logic       abandon_i,
+    input logic       drop_i,
+    input logic [1:0] frag_count_i,
+    input logic [2:0] final_extra_i,
     // Free corruption, at most once per mPacket
-    input logic [35:0] flip_i,
-    input logic        code_i
+    input logic       flip_i,
+    input logic [5:0] flip_bit_i,
+    input logic       code_i
 );
 
-  localparam int unsigned FragBytes = MinFrameBytes;
   localparam logic [31:0] CrcInit = 32'hFFFF_FFFF;
   localparam logic [31:0] MCrcMask = 32'hFFFF_0000;
   localparam logic [7:0] PreambleByte = 8'h55;
@@ -33,6 +36,16 @@ module omp_mm_rx_formal
     PkFirst,
     PkCont
   } packet_e;
+
+  // The receiver takes mPackets down to FragBytes and the CRC
+  function automatic omp_cfg_t formal_cfg();
+    omp_cfg_t cfg;
+    cfg = OmpDefaultCfg;
+    cfg.min_frame_bytes = FragBytes;
+    return cfg;
+  endfunction
+
+  localparam omp_cfg_t FormalCfg = formal_cfg();
 
   // Reset in the first cycle only
   logic init_q = 1'b1;
@@ -118,10 +131,13 @@ module omp_mm_rx_formal
     end
   end
 
-  // Word on the wire
-  omp_xgmii_t word;
-  omp_xgmii_t line_word;
-  logic       corrupt_now;
+  // Word on the wire. A flip inverts the one bit flip_bit_i of data and ctrl.
+  logic       [35:0] flip_mask;
+  omp_xgmii_t        word;
+  omp_xgmii_t        line_word;
+  logic              corrupt_now;
+
+  assign flip_mask = 36'd1 << flip_bit_i;
 
   always_comb begin
     word = XgmiiIdleWord;
@@ -138,15 +154,15 @@ module omp_mm_rx_formal
       PhBody:  word = '{data: body_data, ctrl: body_ctrl};
       default: ;
     endcase
-    corrupt_now = phase_q != PhGap && !corrupt_q && (flip_i != '0 || code_i);
+    corrupt_now = phase_q != PhGap && !corrupt_q && (flip_i || code_i);
     line_word   = word;
     if (corrupt_now) begin
       if (code_i) begin
         line_word.data[7:0] = XgmiiError;
         line_word.ctrl[0]   = 1'b1;
       end else begin
-        line_word.data = word.data ^ flip_i[31:0];
-        line_word.ctrl = word.ctrl ^ flip_i[35:32];
+        line_word.data = word.data ^ flip_mask[31:0];
+        line_word.ctrl = word.ctrl ^ flip_mask[35:32];
       end
     end
     if (phase_q == PhGap || drop_q) begin
@@ -260,7 +276,13 @@ module omp_mm_rx_formal
   assume_frags_a :
   assume property (@(posedge clk_i) final_extra_i <= 3'd4);
   assume_one_flip_a :
-  assume property (@(posedge clk_i) (flip_i & (flip_i - 36'd1)) == '0 && !(code_i && flip_i != '0));
+  assume property (@(posedge clk_i) flip_bit_i < 6'd36 && !(code_i && flip_i));
+
+  // A cover search may run on a link that loses nothing, which only narrows it
+  if (CleanLink) begin : g_clean
+    assume_clean_a :
+    assume property (@(posedge clk_i) !drop_i && !flip_i && !code_i && !abandon_i);
+  end
 
   // Device under test
   omp_rx_word_t  [NumMacs-1:0] words;
@@ -269,7 +291,9 @@ module omp_mm_rx_formal
   logic                        verify_rsp;
   omp_mmrx_evt_t               evt;
 
-  omp_mm_rx u_mm_rx (
+  omp_mm_rx #(
+      .CFG(FormalCfg)
+  ) u_mm_rx (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
       .xgmii_rx_i  (line_word),
@@ -382,12 +406,53 @@ module omp_mm_rx_formal
     end
   end
 
+  // Latest frame with an express frame sent between two of its fragments
+  logic       split_seen_q;
+  logic [7:0] split_id_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      split_seen_q <= 1'b0;
+      split_id_q   <= '0;
+    end else if (phase_q == PhGap && !hold_gap_i && express_i && open_q) begin
+      split_seen_q <= 1'b1;
+      split_id_q   <= id_q;
+    end
+  end
+
+  // Multi-fragment frames delivered good
+  logic       good_end;
+  logic [7:0] good_id;
+  logic [7:0] good_len;
+  logic       good_multi;
+  logic [1:0] multi_frames_q;
+
+  assign good_end = words[MacPreempt].valid && words[MacPreempt].last && !words[MacPreempt].error;
+  assign good_id = words[MacPreempt].first ? words[MacPreempt].data[7:0] : out_id_q[MacPreempt];
+  assign good_len = words[MacPreempt].first ? words[MacPreempt].data[23:16] : out_len_q[MacPreempt];
+  assign good_multi = good_end && good_len >= 8'(2 * FragBytes);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      multi_frames_q <= '0;
+    end else if (good_multi && multi_frames_q != 2'd3) begin
+      multi_frames_q <= multi_frames_q + 2'd1;
+    end
+  end
+
   reassembled_c :
   cover property (@(posedge clk_i) rst_n && evt.assembly_ok);
   two_reassembled_c :
   cover property (@(posedge clk_i) rst_n && evt.assembly_ok && good_frames_q == 2'd1);
-  assembly_error_c :
-  cover property (@(posedge clk_i) rst_n && evt.assembly_error && good_frames_q != 2'd0);
+  // The antecedent of a join of two frames: the second multi-fragment frame
+  // comes out whole although an express frame split it
+  second_split_frame_c :
+  cover property (@(posedge clk_i) rst_n && good_multi && multi_frames_q == 2'd1 &&
+      split_seen_q && good_id == split_id_q);
+  if (!CleanLink) begin : g_lossy
+    assembly_error_c :
+    cover property (@(posedge clk_i) rst_n && evt.assembly_error && good_frames_q != 2'd0);
+  end
 
   logic unused_outputs;
 

@@ -12,6 +12,8 @@ module tb_mm_tx;
       descriptors: 512,
       ingress_lines: 1024,
       max_frame_bytes: 1528,
+      min_frame_bytes: 60,
+      frag_step_bytes: 64,
       num_streams: 128,
       num_stream_gates: 16,
       num_recovery: 64,
