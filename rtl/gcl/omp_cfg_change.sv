@@ -91,8 +91,9 @@ module omp_cfg_change
   logic                         ref_after_base;
   logic                         ref_equals_base;
   logic                         base_later_q;
-  omp_time_t                    late;
-  omp_time_t                    early;
+  logic                         base_later;
+  omp_time_t                    late_q;
+  omp_time_t                    early_q;
 
   // Difference
   logic      [            32:0] ns_diff;
@@ -152,8 +153,7 @@ module omp_cfg_change
   assign ref_after_base  = sec_high_gt_q || (sec_high_eq_q && (sec_low_gt_q || (sec_low_eq_q && ns_gt_q)));
   assign ref_equals_base = sec_high_eq_q && sec_low_eq_q && ns_eq_q;
 
-  assign late = base_later_q ? base_q : ref_q;
-  assign early = base_later_q ? ref_q : base_q;
+  assign base_later = !ref_after_base && !ref_equals_base;
 
   // Control
   always_comb begin
@@ -289,15 +289,19 @@ module omp_cfg_change
       ns_invalid_q  <= base_q.ns >= NsPerSecond || ref_q.ns >= NsPerSecond;
     end
 
+    // The later and earlier time are registered here rather than chosen
+    // in front of the differences, because the choice fans out to 160 bits
     if (state_q == StOrder) begin
-      base_later_q <= !ref_after_base && !ref_equals_base;
+      base_later_q <= base_later;
+      late_q       <= base_later ? base_q : ref_q;
+      early_q      <= base_later ? ref_q : base_q;
     end
   end
 
   // Elapsed seconds and nanoseconds, borrows registered between halves
-  assign ns_diff       = {1'b0, late.ns} - {1'b0, early.ns};
-  assign sec_low_diff  = {1'b0, late.sec[31:0]} - {1'b0, early.sec[31:0]} - 33'(ns_borrow_q);
-  assign sec_high_diff = late.sec[47:32] - early.sec[47:32] - 16'(sec_borrow_q);
+  assign ns_diff       = {1'b0, late_q.ns} - {1'b0, early_q.ns};
+  assign sec_low_diff  = {1'b0, late_q.sec[31:0]} - {1'b0, early_q.sec[31:0]} - 33'(ns_borrow_q);
+  assign sec_high_diff = late_q.sec[47:32] - early_q.sec[47:32] - 16'(sec_borrow_q);
 
   always_ff @(posedge clk_i) begin
     if (state_q == StNsDiff) begin

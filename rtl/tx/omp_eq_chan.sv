@@ -63,7 +63,8 @@ module omp_eq_chan
 
   omp_fifo #(
       .Width(64),
-      .Depth(PrefetchLines)
+      .Depth(PrefetchLines),
+      .RegisteredOut(1'b1)
   ) u_prefetch (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

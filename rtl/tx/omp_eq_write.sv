@@ -107,7 +107,8 @@ module omp_eq_write
 
   omp_fifo #(
       .Width($bits(stage_t)),
-      .Depth(StageDepth)
+      .Depth(StageDepth),
+      .RegisteredOut(1'b1)
   ) u_stage (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
