@@ -24,14 +24,22 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
-# Each 2048x39 RAM takes a column of about 40 um with its channel, and the
-# whole port fits its nine columns only at this utilization.
+# Each 2048x39 RAM takes a column of about 40 um with its channel. The
+# columns stand in two bands, along the bottom and top edges, and each band
+# has room for half of them at this utilization.
 export CORE_UTILIZATION = 30
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
 export MACRO_PLACEMENT_TCL = $(SYN_HOME)/macro_place.tcl
+
+# Pins on the left and right edges only, so that no port wire has to cross
+# the macro bands along the top and bottom edges
+export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:*
+
+# Routing
+export POST_DETAIL_ROUTE_TCL = $(SYN_HOME)/route_again.tcl
 
 # Reset timing
 # The constraints leave the asynchronous pins untimed until placement has

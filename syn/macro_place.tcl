@@ -1,4 +1,4 @@
-# RAM macros in columns along the bottom of the core
+# RAM macros in columns along the bottom and top edges of the core
 
 set block [ord::get_db_block]
 set core [$block getCoreArea]
@@ -29,24 +29,46 @@ foreach inst [$block getInsts] {
 set macros [lsort -index 2 $macros]
 set macros [lsort -integer -decreasing -index 0 $macros]
 
-# We place the macros ourselves because the automatic placer left pin edges
-# facing each other 2 um apart, where the router could not reach the pins.
-# Each column holds one tall RAM or a stack of short ones, mirrored so that
-# its pins face the channel on its right, which is wide enough for tapped rows.
+# Columns: one tall RAM or a stack of short ones of one width
+set columns {}
 if {[llength $macros] > 0} {
   set column_height [lindex $macros 0 0]
-  set bottom [snap [expr {[$core yMin] + $halo}] $row_height]
-  set x [snap [expr {[$core xMin] + $halo}] $site_width]
-  set y $bottom
-  set column_width 0
-
+  set column {}
+  set stack_height 0
   foreach macro $macros {
-    lassign $macro height width name
+    lassign $macro height width
+    if {[llength $column] > 0 &&
+        ($width != [lindex $column 0 1] || $stack_height + $height > $column_height)} {
+      lappend columns $column
+      set column {}
+      set stack_height 0
+    }
+    lappend column $macro
+    set stack_height [expr {$stack_height + $height + 2 * $halo}]
+  }
+  lappend columns $column
+}
 
-    # New column when the stack is full or the macro differs
-    if {$column_width > 0 && ($width != $column_width || $y + $height > $bottom + $column_height)} {
-      set x [snap [expr {$x + $column_width + $channel}] $site_width]
-      set y $bottom
+# We place the macros ourselves because the automatic placer left pin edges
+# facing each other 2 um apart, where the router could not reach the pins.
+# Each column is mirrored so that its pins face the channel on its right,
+# which is wide enough for tapped rows. The first half of the columns stands
+# on the bottom edge and the rest hangs from the top edge, so that the logic
+# between them is reached from both sides.
+set bottom_count [expr {([llength $columns] + 1) / 2}]
+foreach band {bottom top} {
+  if {$band eq "bottom"} {
+    set band_columns [lrange $columns 0 [expr {$bottom_count - 1}]]
+  } else {
+    set band_columns [lrange $columns $bottom_count end]
+  }
+  set x [snap [expr {[$core xMin] + $halo}] $site_width]
+  set previous_width 0
+
+  foreach column $band_columns {
+    set width [lindex $column 0 1]
+    if {$previous_width > 0} {
+      set x [snap [expr {$x + $previous_width + $channel}] $site_width]
     }
     set steps [expr {($x + $width - $pin_slot + $strap_pitch - 1) / $strap_pitch}]
     set x [expr {$pin_slot + $steps * $strap_pitch - $width}]
@@ -54,9 +76,24 @@ if {[llength $macros] > 0} {
       error "macro columns and their channels need more than the core width: lower CORE_UTILIZATION"
     }
 
-    place_macro -macro_name $name -orientation MY \
-      -location [list [expr {double($x) / $dbu}] [expr {double($y) / $dbu}]]
-    set column_width $width
-    set y [snap [expr {$y + $height + 2 * $halo}] $row_height]
+    if {$band eq "bottom"} {
+      set y [snap [expr {[$core yMin] + $halo}] $row_height]
+    } else {
+      set y [expr {(([$core yMax] - $halo) / $row_height) * $row_height}]
+    }
+    foreach macro $column {
+      lassign $macro height width name
+      if {$band eq "top"} {
+        set y [expr {(($y - $height) / $row_height) * $row_height}]
+      }
+      place_macro -macro_name $name -orientation MY \
+        -location [list [expr {double($x) / $dbu}] [expr {double($y) / $dbu}]]
+      if {$band eq "bottom"} {
+        set y [snap [expr {$y + $height + 2 * $halo}] $row_height]
+      } else {
+        set y [expr {$y - 2 * $halo}]
+      }
+    }
+    set previous_width $width
   }
 }

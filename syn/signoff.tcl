@@ -6,19 +6,26 @@ set corners $::env(CORNERS)
 set failures {}
 set lines {}
 
+proc figure {name value} {
+  upvar lines lines
+  lappend lines [format "%-24s %s" $name $value]
+}
+
 # Router violations
-set drc_count -1
 if {[file exists $reports/5_route_drc.rpt]} {
   set channel [open $reports/5_route_drc.rpt r]
   set drc_count [regexp -all -line {^violation type:} [read $channel]]
   close $channel
+  if {$drc_count != 0} {
+    lappend failures "router violations $drc_count"
+  }
+} else {
+  set drc_count none
+  lappend failures "no router violation report"
 }
-lappend lines [format "%-24s %s" "router violations" $drc_count]
-if {$drc_count != 0} {
-  lappend failures "router violations $drc_count"
-}
+figure "router violations" $drc_count
 
-# Timing at each corner
+# Layout and constraints
 define_corners {*}$corners
 foreach corner $corners {
   foreach lib $::env([string toupper $corner]_LIB_FILES) {
@@ -32,21 +39,96 @@ foreach corner $corners {
   read_spef -corner $corner $results/6_final.spef
 }
 
+# Unrouted nets: a signal net with two pins or more and no wire
+set unrouted 0
+set signal_nets 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  incr signal_nets
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+figure "signal nets" $signal_nets
+figure "unrouted nets" $unrouted
+if {$signal_nets == 0} {
+  lappend failures "no signal net found"
+} elseif {$unrouted != 0} {
+  lappend failures "unrouted nets $unrouted"
+}
+
+# Port delays: every port but the clock needs a minimum and a maximum
+set delays {}
+set channel [open $results/6_final.sdc r]
+foreach line [split [read $channel] "\n"] {
+  if {![regexp {^set_(input|output)_delay\s} $line]} {
+    continue
+  }
+  if {![regexp {^set_(input|output)_delay\s.*\[get_ports \{([^\}]*)\}\]\s*$} $line -> kind ports]} {
+    lappend failures "unread constraint: $line"
+    continue
+  }
+  set sides {min max}
+  if {[regexp {\s-min\s} $line]} {
+    set sides min
+  } elseif {[regexp {\s-max\s} $line]} {
+    set sides max
+  }
+  foreach port $ports {
+    foreach side $sides {
+      dict set delays $kind,$side,$port 1
+    }
+  }
+}
+close $channel
+
+set clock_ports {}
+foreach clock [all_clocks] {
+  foreach source [get_property $clock sources] {
+    lappend clock_ports [get_full_name $source]
+  }
+}
+set missing {}
+foreach {kind ports} [list input [all_inputs] output [all_outputs]] {
+  foreach port $ports {
+    set name [get_full_name $port]
+    if {$name in $clock_ports} {
+      continue
+    }
+    foreach side {min max} {
+      if {![dict exists $delays $kind,$side,$name]} {
+        lappend missing "$side $kind delay of $name"
+      }
+    }
+  }
+}
+figure "ports without a delay" [llength $missing]
+if {[llength $missing] > 0} {
+  lappend failures "[lindex $missing 0] and [expr {[llength $missing] - 1}] more missing"
+}
+
+# Timing at each corner
 foreach corner $corners {
   foreach {check side} {setup max hold min} {
     set slack [worst_slack -corner $corner -$side]
     if {![string is double -strict $slack] || $slack > 1e29} {
       lappend failures "$check at $corner not timed"
-      set slack none
-    } elseif {$slack < 0} {
-      lappend failures "$check at $corner [format %.1f $slack] ps"
+      figure "$check slack $corner" none
+    } else {
+      if {$slack < 0} {
+        lappend failures "$check at $corner [format %.1f $slack] ps"
+      }
+      figure "$check slack $corner" [format "%.1f ps" $slack]
     }
-    lappend lines [format "%-24s %s" "$check slack $corner" \
-      [expr {$slack eq "none" ? $slack : [format "%.1f ps" $slack]}]]
   }
 }
 
-# Verdict on the last line, where a figure that could not be read fails
+# Verdict on the last line
 set channel [open $reports/signoff.txt w]
 foreach line $lines {
   puts $channel $line
