@@ -55,9 +55,9 @@ read_rtl -top $top {*}[list_words $rtl_list]
 read_sdc $sdc
 
 # Build with 10% of late derate as room for what layout loses, then report
-# against the constraints alone
+# against the constraints alone. The inner stages guide the equivalence check.
 set_timing_derate -late 1.10
-synthesize
+synthesize -stages $out_dir/stages
 unset_timing_derate
 
 # Results
