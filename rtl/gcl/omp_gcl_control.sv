@@ -6,10 +6,11 @@
 // the walker until it reaches CCT, and takes effect when the scheduler applies
 // the first event of the new list, which swaps the banks. A time step flushes
 // the scheduler and restarts the walker on the list in force at the new time,
-// from the cycle start at or before it that the calculator returns. A write
-// to the admin bank withdraws a pending change until the walker has switched
-// to it, and while no list runs also afterwards, as long as CCT is far enough
-// ahead that the walker can simply be flushed and stopped.
+// from the cycle start at or before it that the calculator returns, or stops
+// the list when the calculator answers with an error. A write to the admin
+// bank withdraws a pending change until the walker has switched to it, and
+// while no list runs also afterwards, as long as CCT is far enough ahead that
+// the walker can simply be flushed and stopped.
 module omp_gcl_control
   import omp_pkg::*;
 #(
@@ -65,6 +66,7 @@ module omp_gcl_control
     output logic          [  SubCount-1:0][5:0] restart_sub_len_o,
     output logic          [          31:0]      restart_cycle_o,
     output logic                                restarting_o,
+    output logic                                restarting_next_o,
     output logic                                restarted_o
 );
 
@@ -116,6 +118,7 @@ module omp_gcl_control
   logic limit_done;
   logic rs_take_new;
   logic rs_take_old;
+  logic rs_refused;
   omp_time_t rs_base_q;
   omp_time_t rs_ref_q;
   logic [31:0] rs_cycle_q;
@@ -223,7 +226,7 @@ module omp_gcl_control
       config_error_o <= 1'b0;
       config_changed_o <= 1'b0;
     end else begin
-      config_error_o   <= refuse;
+      config_error_o   <= refuse || rs_refused;
       config_changed_o <= 1'b0;
 
       if (start) begin
@@ -283,6 +286,9 @@ module omp_gcl_control
               running_o <= 1'b1;
               config_changed_o <= 1'b1;
               state_q <= CfgIdle;
+            end else if (rs_refused) begin
+              config_changed_o <= 1'b1;
+              state_q <= CfgIdle;
             end else if (rs_take_old) begin
               state_q <= CfgPending;
             end else if (drop) begin
@@ -293,6 +299,11 @@ module omp_gcl_control
           CfgStop:  state_q <= CfgIdle;
           default:  state_q <= CfgIdle;
         endcase
+      end
+
+      // A restart without a cycle start stops the list
+      if (rs_refused) begin
+        running_o <= 1'b0;
       end
     end
   end
@@ -310,7 +321,7 @@ module omp_gcl_control
       (state_q == CfgStop) || ((state_q == CfgReached) && !running_o && drop_far_q);
   assign admin_hold_o = admin_hold;
   assign admin_lock_o = (state_q == CfgReached) && !admin_hold;
-  assign swap_o = (state_q == CfgReached) && cct_applied_i;
+  assign swap_o = (state_q == CfgReached) && (cct_applied_i || rs_refused);
 
   // The calculator serves a restart only while no change needs it
   always_comb begin
@@ -476,8 +487,13 @@ module omp_gcl_control
   assign rs_past_cct = rs_sec_gt_q || (rs_sec_eq_q && rs_ns_ge_q);
   assign rs_take_new = (rs_state_q == RsDecide) && rs_pending && rs_past_cct;
   assign rs_take_old = (rs_state_q == RsDecide) && !(rs_pending && rs_past_cct);
-  assign rs_stop = (rs_take_old && !running_o && !step_i) ||
-      ((rs_state_q == RsCalc) && cc_rsp_i.ready && cc_rsp_i.error && !rs_again_q && !step_i);
+
+  // A calculator error stops the restarted list. An error that comes after a
+  // further step belongs to the old reference and is dropped, because the
+  // restart of that step decides again.
+  assign rs_refused = (rs_state_q == RsCalc) && cc_rsp_i.ready && cc_rsp_i.error &&
+      !rs_again_q && !step_i;
+  assign rs_stop = (rs_take_old && !running_o && !step_i) || rs_refused;
 
   always_comb begin
     case (rs_sec_diff_q)
@@ -659,6 +675,27 @@ module omp_gcl_control
   assign restart_cycle_o = rs_cycle_q;
   assign restarting_o = rs_state_q != RsIdle;
 
+  // Restart state of the next cycle, for the scheduler to clear its open
+  // times in the same edge as RESTARTING rises. It repeats the transitions
+  // into RsIdle above, and rs_next_a checks that the two agree.
+  logic rs_idle_next;
+
+  always_comb begin
+    case (rs_state_q)
+      RsIdle: rs_idle_next = !(step_i && walker_running_i);
+      RsDecide: rs_idle_next = !step_i && !rs_take_new && !running_o;
+      RsCalc: rs_idle_next = rs_refused;
+      RsSettle: begin
+        rs_idle_next = !step_i && (rs_applied_q || applied_i) &&
+            (rs_count_q == 4'(SettleCycles - 1));
+      end
+      RsFlush, RsWait, RsRef, RsCompare, RsOffset, RsTarget, RsLoad, RsFast: rs_idle_next = 1'b0;
+      default: rs_idle_next = 1'b1;
+    endcase
+  end
+
+  assign restarting_next_o = !rs_idle_next;
+
   // Operational values, taken over at the swap
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -717,8 +754,33 @@ module omp_gcl_control
   assert property (@(posedge clk_i) disable iff (!rst_ni) rs_state_q == RsCalc |-> !change_busy);
   no_change_starts_in_restart_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> rs_state_q == RsIdle);
+  rs_next_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) restarting_next_o |=> restarting_o);
+  rs_next_idle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !restarting_next_o |=> !restarting_o);
   refusal_keeps_running_list_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) refuse |-> !swap_o && !pend_valid_o);
+  restart_new_list_reached_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rs_state_q == RsCalc |-> rs_new_q == (state_q == CfgReached));
+  restart_error_stops_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rs_refused |-> restart_o && !restart_run_o && !cct_applied_i
+      ##1 !running_o && config_error_o && !restarting_o);
+  restart_error_past_cct_swaps_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rs_refused && rs_new_q |-> swap_o ##1 config_changed_o && state_q == CfgIdle);
+  restart_error_keeps_pending_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rs_refused && !rs_new_q |-> !swap_o ##1 !config_changed_o && $stable(
+      state_q
+  ) && $stable(
+      cct_q
+  ));
+  late_restart_answer_dropped_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rs_state_q == RsCalc && cc_rsp_i.ready && (rs_again_q || step_i) |-> !restart_o
+      ##1 rs_state_q == RsFlush && !config_error_o);
 `endif
 
 endmodule

@@ -131,6 +131,7 @@ module omp_gcl_engine
   logic [SubCount-1:0][5:0] restart_sub_len;
   logic [31:0] restart_cycle;
   logic restarting;
+  logic restarting_next;
   logic restarted;
 
   omp_gcl_control #(
@@ -185,6 +186,7 @@ module omp_gcl_engine
       .restart_sub_len_o (restart_sub_len),
       .restart_cycle_o   (restart_cycle),
       .restarting_o      (restarting),
+      .restarting_next_o (restarting_next),
       .restarted_o       (restarted)
   );
 
@@ -264,6 +266,7 @@ module omp_gcl_engine
       .running_i       (running),
       .idle_gates_i    (ctrl_i.admin_gate_states),
       .flush_i         (flush),
+      .view_zero_i     (restarting_next),
       .cut_req_i       (cut_req),
       .cut_limit_i     (pend_limit),
       .cut_done_o      (cut_done),
@@ -285,9 +288,11 @@ module omp_gcl_engine
   );
 
   // Gate view. Open times read zero while the walker restarts, because the
-  // queue behind them has been flushed.
+  // queue behind them has been flushed. The scheduler clears them in its
+  // output register, which keeps the restart state's fan-out off the
+  // guard band adders of selection.
   assign gate_o.open = open;
-  assign gate_o.open_ns = restarting ? '0 : open_ns;
+  assign gate_o.open_ns = open_ns;
   assign gate_o.hold = hold;
   assign gate_o.restarting = restarting;
   assign gate_o.changed = cct_applied;
@@ -302,6 +307,8 @@ module omp_gcl_engine
   walker_bank_follows_swap_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       swap |=> !rd_req || (rd_addr[AddrWidth-1] == oper_bank));
+  open_ns_zero_in_restart_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) restarting |-> open_ns == '0);
   restart_begins_with_flush_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(restarting) |-> flush);
   cut_only_for_pending_change_a :
@@ -309,6 +316,8 @@ module omp_gcl_engine
       cut_req |-> info_o.config_pending && !restarting);
   running_list_has_walker_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) running |-> walker_running);
+  stopped_list_stops_walker_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(running) |-> !walker_running);
 `endif
 
 endmodule

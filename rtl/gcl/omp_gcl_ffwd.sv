@@ -86,6 +86,7 @@ module omp_gcl_ffwd
   logic [32:0] after_step;
   logic step_fits;
   logic [7:0] repeats_next;
+  logic passes_done;
 
   assign main_last = main_index_q == MainWidth'(list_len_q - 10'd1);
   assign sub_last = sub_index_q == SubIdxWidth'(sub_len_q[sub_sel_q] - 6'd1);
@@ -99,6 +100,9 @@ module omp_gcl_ffwd
   assign step_fits = (step_time_q[ShiftWidth-1:32] == '0) && !after_step[32] &&
       (skip_left_q >= step_passes_q);
   assign repeats_next = step_fits ? repeats_q - step_passes_q[7:0] : repeats_q;
+
+  // repeats_next == 0 by compares, to keep the subtract off the index path
+  assign passes_done = step_fits ? repeats_q == step_passes_q[7:0] : repeats_q == '0;
 
   assign rd_req_o = state_q == FfRead;
 
@@ -200,7 +204,7 @@ module omp_gcl_ffwd
             step_q <= step_q - 1'b1;
             if (step_q == '0) begin
               state_q <= FfRead;
-              if (repeats_next == '0) begin
+              if (passes_done) begin
                 main_index_q <= main_index_q + 1'b1;
               end else begin
                 in_sub_q <= 1'b1;

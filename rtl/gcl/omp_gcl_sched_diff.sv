@@ -25,26 +25,22 @@ module omp_gcl_sched_diff #(
 
   typedef logic [SumWidth-1:0] sum_t;
 
-  // Stage 1: nanoseconds and seconds differences
+  // Stage 1: nanoseconds difference, and the seconds weight less the offset
+  // from the short seconds difference, so that stage 2 holds the add alone
   logic [NsWidth:0] ns_diff_q;
-  logic [SecWidth-1:0] sec_diff_q;
-
-  always_ff @(posedge clk_i) begin
-    ns_diff_q  <= {1'b0, end_ns_i} - {1'b0, base_ns_i};
-    sec_diff_q <= end_sec_i - base_sec_i;
-  end
-
-  // Stage 2: add the seconds weight, less the offset
+  logic [SecWidth-1:0] sec_diff;
   sum_t weight;
   logic behind;
   logic ahead;
+  sum_t weight_q;
   logic behind_q;
   logic ahead_q;
-  sum_t sum_q;
+
+  assign sec_diff = end_sec_i - base_sec_i;
 
   always_comb begin
     int seconds;
-    seconds = int'($signed(sec_diff_q));
+    seconds = int'($signed(sec_diff));
     behind  = seconds < FirstSecond;
     ahead   = seconds > LastSecond;
     weight  = sum_t'(-longint'(OffsetNs));
@@ -56,23 +52,36 @@ module omp_gcl_sched_diff #(
   end
 
   always_ff @(posedge clk_i) begin
-    behind_q <= behind;
-    ahead_q <= ahead;
-    sum_q    <= sum_t'($signed(ns_diff_q)) + weight;
+    ns_diff_q <= {1'b0, end_ns_i} - {1'b0, base_ns_i};
+    weight_q  <= weight;
+    behind_q  <= behind;
+    ahead_q   <= ahead;
+  end
+
+  // Stage 2: add the weight. The clamp is decided here too and held in two
+  // flags, so the 32 bits of the result are not chosen through the sum's
+  // top bits after the edge.
+  sum_t sum;
+  logic [31:0] sum_q;
+  logic low_q;
+  logic high_q;
+
+  assign sum = sum_t'($signed(ns_diff_q)) + weight_q;
+
+  always_ff @(posedge clk_i) begin
+    sum_q  <= sum[31:0];
+    low_q  <= behind_q || (!ahead_q && sum[SumWidth-1]);
+    high_q <= !behind_q && (ahead_q || (!sum[SumWidth-1] && |sum[SumWidth-2:32]));
   end
 
   // Clamp
   always_comb begin
-    if (behind_q) begin
+    if (low_q) begin
       diff_o = '0;
-    end else if (ahead_q) begin
-      diff_o = '1;
-    end else if (sum_q[SumWidth-1]) begin
-      diff_o = '0;
-    end else if (|sum_q[SumWidth-2:32]) begin
+    end else if (high_q) begin
       diff_o = '1;
     end else begin
-      diff_o = sum_q[31:0];
+      diff_o = sum_q;
     end
   end
 

@@ -22,6 +22,7 @@ module omp_gcl_sched_open
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
     input  logic                                      flush_i,
+    input  logic                                      view_zero_i,
     input  logic                                      rewind_i,
     input  logic [ NumClasses-1:0][  RunPtrWidth-1:0] rewind_ptr_i,
     output logic [ NumClasses-1:0][  RunPtrWidth-1:0] run_wr_ptr_o,
@@ -271,6 +272,8 @@ module omp_gcl_sched_open
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_ns_o <= '1;
+    end else if (view_zero_i) begin
+      open_ns_o <= '0;
     end else begin
       open_ns_o <= open_ns_d;
     end

@@ -316,6 +316,11 @@ module omp_gcl_sched_queue
     hold_d  = hold_q;
     if (pop) begin
       gates_d = head.gates;
+
+      // A first list, also one after a stop, starts without the old hold
+      if (head.cct && !running_i) begin
+        hold_d = 1'b0;
+      end
       if (head.op == OpSetHold) begin
         hold_d = 1'b1;
       end else if (head.op == OpSetRelease) begin

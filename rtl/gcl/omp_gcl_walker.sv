@@ -365,7 +365,8 @@ module omp_gcl_walker
 
   omp_fifo #(
       .Width($bits(leaf_t)),
-      .Depth(LeafDepth)
+      .Depth(LeafDepth),
+      .RegisteredOut(1'b1)
   ) u_leaf_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

@@ -89,6 +89,7 @@ module tb_gcl_sched;
       .running_i       (running),
       .idle_gates_i    (idle_gates),
       .flush_i         (flush),
+      .view_zero_i     (1'b0),
       .cut_req_i       (cut_req),
       .cut_limit_i     (cut_limit),
       .cut_done_o      (cut_done),

@@ -1,4 +1,5 @@
-// Whole gate list engine with the calculator: extension, cut and time steps
+// Whole gate list engine with the calculator: extension, cut, time steps and
+// restarts that the calculator refuses
 module tb_gcl_restart (
     input  logic clk,
     output bit   done,
@@ -27,6 +28,12 @@ module tb_gcl_restart (
   longint last_step_ns;
   longint last_step_size;
 
+  // Steps of whole seconds beyond the reach of a 64-bit ns count move a
+  // seconds offset instead, so now_ns stays the time on the far side
+  longint far_sec;
+  longint far_request;
+  bit far_pending;
+
   function automatic omp_time_t to_time(longint total);
     omp_time_t t;
     t.sec = 48'(total / Billion);
@@ -53,10 +60,23 @@ module tb_gcl_restart (
       last_step_ns   <= next;
       last_step_size <= (step_request < 0) ? -step_request : step_request;
     end
+    if (far_pending) begin
+      far_sec        <= far_sec + far_request;
+      far_pending    <= 1'b0;
+      last_step_ns   <= next;
+      last_step_size <= 0;
+    end
     now_ns <= next;
   end
 
-  assign ptp_time = to_time(now_ns);
+  function automatic omp_time_t far_time(longint total, longint seconds);
+    omp_time_t t;
+    t = to_time(total);
+    t.sec = t.sec + 48'(seconds);
+    return t;
+  endfunction
+
+  assign ptp_time = far_time(now_ns, far_sec);
 
   // Engine and calculator
   omp_gcl_ctrl_t ctrl;
@@ -89,8 +109,12 @@ module tb_gcl_restart (
       .evt_o       (evt)
   );
 
+  // The second port stands in for a stream gate that keeps the calculator
+  // busy while a restart waits for it
+  omp_cc_req_t other_req;
+
   assign calc_req[0] = cc_req;
-  assign calc_req[1] = '0;
+  assign calc_req[1] = other_req;
   assign cc_rsp = calc_rsp[0];
 
   omp_cfg_change u_calc (
@@ -220,7 +244,7 @@ module tb_gcl_restart (
         if (restart_cycles > longest_restart) longest_restart = restart_cycles;
         restart_cycles = 0;
       end
-      quiet_cycles = (gate.restarting || step_pending) ? 0 : quiet_cycles + 1;
+      quiet_cycles = (gate.restarting || step_pending || far_pending) ? 0 : quiet_cycles + 1;
       if (checking && quiet_cycles > SettleCycles &&
           now_ns - last_step_ns > QuietNs + last_step_size) begin
         logic [NumClasses-1:0] expected, earlier;
@@ -235,6 +259,29 @@ module tb_gcl_restart (
           end
         end
       end
+    end
+  end
+
+  // Engine events and calculator errors
+  int unsigned config_errors;
+  int unsigned config_changes;
+  int unsigned calc_errors;
+  longint error_cycle;
+  longint changed_cycle;
+  longint cycle_count;
+
+  always @(posedge clk) begin
+    cycle_count++;
+    if (rst_n) begin
+      if (evt.config_error) begin
+        config_errors++;
+        error_cycle = cycle_count;
+      end
+      if (evt.config_changed) begin
+        config_changes++;
+        changed_cycle = cycle_count;
+      end
+      if (cc_rsp.ready && cc_rsp.error) calc_errors++;
     end
   end
 
@@ -291,12 +338,12 @@ module tb_gcl_restart (
   // Request a change with a base that is CCT itself, and optionally step the
   // time while the change is being checked
   task automatic change(input longint base, input longint cycle, input longint ext,
-                        input longint step_delta = 0);
+                        input longint step_delta = 0, input longint far = 0);
     seg_t seg;
     wait_idle();
     ctrl.admin_list_len = 10'(admin_len);
     for (int k = 0; k < 16; k++) ctrl.admin_sub_len[k] = 6'(admin_sub_len[k]);
-    ctrl.admin_base_time  = to_time(base);
+    ctrl.admin_base_time  = far_time(base, far);
     ctrl.admin_cycle_time = 32'(cycle);
     ctrl.admin_cycle_ext  = 32'(ext);
     if (base < now_ns + Margin + 2000) $fatal(1, "restart case: base too close");
@@ -313,7 +360,7 @@ module tb_gcl_restart (
     if (step_delta != 0) step(step_delta);
     while (!info.config_pending) @(negedge clk);
     repeat (100) @(negedge clk);
-    if (to_ns(info.config_change_time) != base) begin
+    if (info.config_change_time != far_time(base, far)) begin
       $error("restart case: CCT %0d, expected %0d", to_ns(info.config_change_time), base);
       errors++;
     end
@@ -407,6 +454,251 @@ module tb_gcl_restart (
     end
   endtask
 
+  // Restart errors
+
+  localparam longint FarSeconds = 20_000_000_000;
+  localparam int unsigned RestartRiseCycles = 100;
+
+  task automatic far_step(longint seconds);
+    @(negedge clk);
+    far_request = seconds;
+    far_pending = 1'b1;
+    @(negedge clk);
+  endtask
+
+  // Four entries of fixed gates, none of them 8'hA5
+  task automatic fixed_list(input logic [7:0] gates, output longint total);
+    total = 0;
+    for (int i = 0; i < 4; i++) begin
+      int interval = 700 + 200 * i;
+      put_entry(i, gates_word(gates ^ 8'(i * 'h11)), 32'(interval));
+      total += interval;
+    end
+    admin_len = 4;
+    for (int k = 0; k < 16; k++) admin_sub_len[k] = 0;
+  endtask
+
+  // A first list is applied a few ns ahead of its wire change, so the model
+  // takes it as installed only once its CCT has reached the wire
+  task automatic wait_started();
+    while (info.config_pending) @(negedge clk);
+    wait_ns(100);
+    installed = 1'b1;
+  endtask
+
+  task automatic start_list(input logic [7:0] gates);
+    longint total;
+    fixed_list(gates, total);
+    change(grid(now_ns + Margin + 5000, 0, 1000), total, 0);
+    wait_started();
+    wait_ns(3 * total);
+  endtask
+
+  task automatic wait_restart(input string label);
+    int unsigned waited;
+    waited = 0;
+    while (!gate.restarting && waited < RestartRiseCycles) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!gate.restarting) begin
+      $error("%s: no restart seen", label);
+      errors++;
+    end
+    while (gate.restarting) @(negedge clk);
+    wait_ns(2000);
+  endtask
+
+  // The model shows the admin states from here on
+  task automatic model_stopped();
+    segs.delete();
+    installed = 1'b0;
+  endtask
+
+  task automatic expect_stopped(input string label, input int unsigned errors_expected,
+                                input int unsigned changes_expected);
+    if (config_errors != errors_expected) begin
+      $error("%s: %0d config errors, expected %0d", label, config_errors, errors_expected);
+      errors++;
+    end
+    if (config_changes != changes_expected) begin
+      $error("%s: %0d config changes, expected %0d", label, config_changes, changes_expected);
+      errors++;
+    end
+    if (u_engine.running) begin
+      $error("%s: a list still reported running", label);
+      errors++;
+    end
+    if (wire_gates !== ctrl.admin_gate_states || gate.hold) begin
+      $error("%s: wire gates %h hold %0b, expected the admin states %h without hold", label,
+             wire_gates, gate.hold, ctrl.admin_gate_states);
+      errors++;
+    end
+  endtask
+
+  // Step, hold the calculator with the other port once the restart has
+  // begun, and step again while the restart waits for its answer
+  task automatic busy_step(input longint first, input longint second);
+    int unsigned waited;
+    far_step(first);
+    waited = 0;
+    while (!gate.restarting && waited < RestartRiseCycles) begin
+      @(negedge clk);
+      waited++;
+    end
+    other_req = '0;
+    other_req.valid = 1'b1;
+    other_req.cycle = 32'd1000;
+    other_req.ref_time = to_time(now_ns);
+    while (!cc_req.valid) @(negedge clk);
+    far_step(second);
+    while (!calc_rsp[1].ready) @(negedge clk);
+    @(negedge clk);
+    other_req = '0;
+  endtask
+
+  task automatic error_cases();
+    longint total, cycle, base;
+    omp_time_t oper_base, base_time;
+    logic [31:0] oper_cycle;
+    int unsigned errors_before, changes_before, calc_before, restarts_before;
+
+    ctrl.admin_gate_states = 8'hA5;
+
+    // Running list, stepped 2 x 10^10 s forward: it stops
+    start_list(8'hF0);
+    oper_base = info.oper_base_time;
+    oper_cycle = info.oper_cycle_time;
+    errors_before = config_errors;
+    changes_before = config_changes;
+    far_step(FarSeconds);
+    model_stopped();
+    wait_restart("far step of a running list");
+    expect_stopped("far step of a running list", errors_before + 1, changes_before);
+    if (info.oper_base_time != oper_base || info.oper_cycle_time != oper_cycle ||
+        info.config_pending) begin
+      $error("far step of a running list: operational values or CONFIG_PENDING changed");
+      errors++;
+    end
+    wait_ns(20_000);
+
+    // Back with no list running: nothing happens
+    restarts_before = restarts_seen;
+    far_step(-FarSeconds);
+    wait_ns(20_000);
+    expect_no_restart("far step back with the list stopped", restarts_before);
+    expect_stopped("far step back with the list stopped", errors_before + 1, changes_before);
+
+    // Change pending beyond the step: it stays and starts at its CCT
+    start_list(8'hF0);
+    fixed_list(8'h0F, total);
+    cycle = total + 500;
+    base  = grid(now_ns + 3 * Margin, 0, 1000);
+    change(base, cycle, 0, 0, FarSeconds);
+    errors_before  = config_errors;
+    changes_before = config_changes;
+    far_step(FarSeconds);
+    while (segs.size() > 1) void'(segs.pop_front());
+    installed = 1'b0;
+    wait_restart("far step, CCT ahead");
+    expect_stopped("far step, CCT ahead", errors_before + 1, changes_before);
+    if (!info.config_pending || info.config_change_time != far_time(base, FarSeconds)) begin
+      $error("far step, CCT ahead: pending change lost or moved");
+      errors++;
+    end
+    while (info.config_pending) @(negedge clk);
+    if (now_ns < base - LatencyNs - 20) begin
+      $error("far step, CCT ahead: change took effect at %0d, CCT %0d", now_ns, base);
+      errors++;
+    end
+    wait_started();
+    wait_ns(2000);
+    if (config_changes != changes_before + 1 || config_errors != errors_before + 1 ||
+        !u_engine.running) begin
+      $error("far step, CCT ahead: no clean start at CCT");
+      errors++;
+    end
+    base_time = far_time(base, FarSeconds);
+    if (info.oper_cycle_time != 32'(cycle) || info.oper_base_time != base_time) begin
+      $error("far step, CCT ahead: operational values not those of the change");
+      errors++;
+    end
+    wait_ns(4 * cycle);
+
+    // Back again: the list's base is now 2 x 10^10 s ahead, which stops it too
+    errors_before  = config_errors;
+    changes_before = config_changes;
+    far_step(-FarSeconds);
+    model_stopped();
+    wait_restart("far step back of a running list");
+    expect_stopped("far step back of a running list", errors_before + 1, changes_before);
+    wait_idle();
+
+    // Change pending, stepped past its CCT: it takes effect, then stops
+    start_list(8'hF0);
+    fixed_list(8'h0F, total);
+    cycle = total + 700;
+    base  = grid(now_ns + 3 * Margin, 0, 1000);
+    change(base, cycle, 0);
+    errors_before  = config_errors;
+    changes_before = config_changes;
+    far_step(FarSeconds);
+    model_stopped();
+    wait_restart("far step past CCT");
+    expect_stopped("far step past CCT", errors_before + 1, changes_before + 1);
+    if (changed_cycle > error_cycle) begin
+      $error("far step past CCT: CONFIG_CHANGED after CONFIG_ERROR");
+      errors++;
+    end
+    base_time = to_time(base);
+    if (info.config_pending || info.oper_cycle_time != 32'(cycle) ||
+        info.oper_base_time != base_time || info.config_change_time != base_time) begin
+      $error("far step past CCT: the change did not become operational");
+      errors++;
+    end
+    wait_idle();
+    restarts_before = restarts_seen;
+    far_step(-FarSeconds);
+    wait_ns(20_000);
+    expect_no_restart("far step back after the change stopped", restarts_before);
+    expect_stopped("far step back after the change stopped", errors_before + 1, changes_before + 1);
+
+    // A further step while the error is in flight drops it, and the restart
+    // of that step decides: back on the old time the list runs on
+    start_list(8'hF0);
+    errors_before = config_errors;
+    changes_before = config_changes;
+    calc_before = calc_errors;
+    busy_step(FarSeconds, -FarSeconds);
+    while (gate.restarting) @(negedge clk);
+    wait_ns(2000);
+    if (calc_errors == calc_before || config_errors != errors_before ||
+        config_changes != changes_before || !u_engine.running) begin
+      $error("step back with the error in flight: %0d calculator errors, %0d counted, running %0b",
+             calc_errors - calc_before, config_errors - errors_before, u_engine.running);
+      errors++;
+    end
+    wait_ns(4 * total);
+
+    // Further forward again: the new restart fails too, one error in all
+    errors_before = config_errors;
+    changes_before = config_changes;
+    calc_before = calc_errors;
+    busy_step(FarSeconds, 1);
+    model_stopped();
+    while (gate.restarting) @(negedge clk);
+    wait_ns(2000);
+    if (calc_errors != calc_before + 2) begin
+      $error("further far step: %0d calculator errors, expected 2", calc_errors - calc_before);
+      errors++;
+    end
+    expect_stopped("further far step", errors_before + 1, changes_before);
+    far_step(-FarSeconds - 1);
+    wait_ns(20_000);
+    $display("restart errors: %0d calculator errors, %0d config errors, %0d config changes",
+             calc_errors, config_errors, config_changes);
+  endtask
+
   initial begin
     longint total, cycle, base, cct, next_start, n;
     int unsigned restarts_before;
@@ -418,6 +710,9 @@ module tb_gcl_restart (
     now_ns = 999 * Billion + 990_000_000;
     frac_ps = 0;
     step_pending = 1'b0;
+    far_sec = 0;
+    far_pending = 1'b0;
+    other_req = '0;
     last_step_ns = 0;
     last_step_size = 0;
     checking = 1'b0;
@@ -602,6 +897,9 @@ module tb_gcl_restart (
       $error("longest fast-forward took only %0d cycles", longest_restart);
       errors++;
     end
+
+    // Restarts that the calculator answers with an error
+    error_cases();
 
     checking = 1'b0;
     if (checked < 10_000) begin
