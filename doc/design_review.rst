@@ -199,3 +199,99 @@ in ``dv/tests``. All run under ``make test``.
        before CCT less the extension, and holds the extended cycle's last
        state until CCT
      - ``unit-stream_gate`` seed 15
+   * - The classifier model left every frame within 300 ns of a stream gate
+       change unchecked, so a wrong choice between the previous and the
+       current gate state would pass
+     - serious
+     - The model takes the arrival time from the cycle the specification
+       names and predicts one outcome for every frame, with no guard window.
+       Every classifier test prints its unchecked frames, and the count is 0
+     - ``cls_gate_edge_10g``, ``cls_gate_edge_1g`` (arrival one cycle
+       before, at and after a close, an open, an IPV change, the change at
+       CCT and a cycle start skipped by an extension, on both MACs)
+   * - The model accepted either result for a key within 6 cycles of a CAM
+       word write
+     - moderate
+     - The specification fixes the write's cycle (the cycle before PREADY),
+       and the model predicts the one result. The wait of a preemptable key
+       behind an express one cannot occur at the ports, which the
+       specification now says, and stays covered by the unit testbench
+     - ``cls_cam_edge_10g``, ``cls_cam_edge_1g``, ``unit-ing_cls``
+   * - A frame that its stream gate discarded was still counted by its
+       recovery function in ``RCV_ROGUE``, ``RCV_DISCARDED`` or
+       ``RCV_TAGLESS``, because the recovery request goes out beside the
+       gate lookup. IEEE 802.1CB counts only frames that reach the sequence
+       recovery function, which comes after the stream filter and gate
+     - moderate
+     - The counts of a decision are held a cycle in the counter path and
+       kept only when the merge stage finds that the gate passed the frame.
+       The decision still takes 11 cycles at every speed. The state was
+       already written only at the commit of a good end
+     - ``unit-ing_cls``, ``unit-frer_rcv``, ``frer_gate_counters_10g``,
+       ``frer_gate_counters_1g``
+   * - A frame that recovery discards at its decision and that then ends with
+       a bad FCS or over its maximum SDU stays counted in ``RCV_DISCARDED``,
+       ``RCV_ROGUE`` or ``RCV_TAGLESS``
+     - minor
+     - None yet. The end from the ingress buffer does not tell an intact
+       frame that its decision discarded from a corrupt one. The
+       specification states the deviation and the README lists it
+     - none
+   * - An oversize frame that its gate or its recovery function discarded is
+       also counted in ``STREAM_SDU_DISCARD`` at its end, where IEEE 802.1Qci
+       applies the maximum SDU before the gate
+     - minor
+     - None yet. The specification states the end-time count as it is and
+       the README lists it
+     - none
+   * - A second stream gate ConfigChange while one was pending waited for
+       the first change's CCT and let that list run, where the gate list
+       engine replaces the pending change
+     - moderate
+     - The sequencer drops the pending change before it copies the new list
+       into the spare bank, and the updater keeps the old list's next event
+       beside the change's first entry, so a dropped change leaves the old
+       list where it was, also inside the extension window. The
+       specification states one rule for both units
+     - ``unit-stream_gate``, ``frer_sg_replace_10g``, ``frer_sg_replace_1g``
+   * - The register block read the table answer with a 3-bit index over six
+       windows, so indices 6 and 7 read past the array
+     - minor (not reachable, only a window hit enters the table state)
+     - The answer is decoded per window, an index past the last one answers
+       with an error, and an assertion holds the index inside the windows
+     - ``unit-regs``, ``make synth`` (no read past an array)
+   * - A sequence wrap was tested while the reset timer ran, but not across a
+       reset by the sweeper with a frame in the same cycle as its visit
+     - moderate
+     - Test only. The specification now gives the cycle of each function's
+       visit, and the decision in the cycle of a visit goes first
+     - ``frer_wrap_sweep_10g``, ``frer_wrap_sweep_1g``
+   * - A stream gate restart that the calculator answers with an error left
+       the instance with a stale next event or none, so its state froze or
+       ran through old events, and nothing was counted
+     - moderate
+     - The restart stops the list, the instance shows its admin state and
+       IPV, and one error is counted and signalled. A pending change whose
+       CCT is ahead stays pending. One rule for both units in the
+       specification
+     - ``unit-stream_gate`` (a step of 2 x 10^10 s forward, and back while
+       restarts run)
+   * - A time step beyond the calculator's 2^64 ns while a gate list runs:
+       the walker stopped but the control still reported a list running,
+       the gates froze at their last state and no error was raised. With a
+       pending change whose CCT the step had passed, the control stayed in
+       its reached state for good, so ``CONFIG_PENDING`` stayed set, admin
+       writes were refused and the gates froze until reset. A list started
+       after such a stop also inherited the stopped list's hold
+     - serious (a hang until reset in the passed-CCT case)
+     - The control stops the list on the error answer of a restart that no
+       further step has overtaken: running clears, the config error is
+       counted and raised, the gates show the admin states without hold. A
+       pending change whose CCT is ahead stays pending and starts at its
+       CCT, one whose CCT was passed swaps in with ``CONFIG_CHANGED`` and
+       then stops. A first list after a stop starts without hold
+     - ``unit-gcl_walker`` (restart testbench: steps of 2 x 10^10 s with a
+       running list, with pending changes on either side of the step, and a
+       further step while the error is in flight), with assertions in the
+       control and the engine. No top-level test, because the top-level
+       testbench's 64-bit nanosecond time cannot reach 2^64 ns from a base

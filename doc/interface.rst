@@ -275,8 +275,9 @@ Addresses are byte addresses. *c* is a traffic class (0 to 7), *k* a sub-list
      - 0
      - [0] ``CONFIG_CHANGED``, [1] ``CONFIG_ERROR``, [2] ``VERIFY_DONE``,
        [3] ``TX_ERROR``, [4] ``SG_CONFIG_CHANGED`` (a stream gate change took
-       effect), [5] ``SG_CONFIG_ERROR`` (one was refused), [6]
-       ``STREAM_BLOCKED`` (a stream was blocked for an oversize frame)
+       effect), [5] ``SG_CONFIG_ERROR`` (one was refused, or a restart
+       stopped a list), [6] ``STREAM_BLOCKED`` (a stream was blocked for an
+       oversize frame)
    * - 0x0014
      - ``IRQ_ENABLE``
      - RW
@@ -791,7 +792,8 @@ Stream gates
      - ``SG_CONFIG_CHANGE``
      - WO
      - 0
-     - Write 1 to [0] to request ConfigChange
+     - Write 1 to [0] to request ConfigChange. A request while a change is
+       pending replaces it.
    * - 0x80g + 0x08
      - ``SG_ADMIN_LIST_LEN``
      - RW
@@ -826,8 +828,10 @@ Stream gates
      - ``SG_STATUS``
      - RO, [8] W1C
      - 0x00000002
-     - [0] ``CONFIG_PENDING``, [1] ``OPER_GATE_STATE``, [6:4] ``OPER_IPV``,
-       [7] ``OPER_IPV_VALID``, [8] ``CLOSED_INVALID_RX``
+     - [0] ``CONFIG_PENDING`` (from the request until the change takes
+       effect, through a replacement, clear after a refusal), [1]
+       ``OPER_GATE_STATE``, [6:4] ``OPER_IPV``, [7] ``OPER_IPV_VALID``, [8]
+       ``CLOSED_INVALID_RX``
    * - 0x80g + 0x24
      - ``SG_OPER_LIST_LEN``
      - RO
@@ -852,12 +856,13 @@ Stream gates
      - ``SG_CCT_NS``, ``_SEC_LO``, ``_SEC_HI``
      - RO
      - 0
-     - ConfigChangeTime
+     - ConfigChangeTime of the latest change that became pending, also one
+       since replaced or withdrawn
    * - 0x80g + 0x48
      - ``SG_CONFIG_CHANGE_ERROR``
      - counter
      - 0
-     - Config changes refused
+     - Config changes refused, and restarts that stopped the list
    * - 0x800 + 0x80g + 8j
      - ``SG_ADMIN_LIST``
      - RW
@@ -905,13 +910,62 @@ FRER recovery
      - RO
      - 0
      - SequenceHistory, bit *k* for RecovSeqNum − *k*
-   * - 0x800 + 32f + 0 to 24
-     - ``RCV_PASSED``, ``RCV_DISCARDED``, ``RCV_OUT_OF_ORDER``,
-       ``RCV_ROGUE``, ``RCV_LOST``, ``RCV_TAGLESS``, ``RCV_RESETS``
+   * - 0x800 + 32f + 0
+     - ``RCV_PASSED``
      - counter
      - 0
-     - frerCpsSeqRcvyPassedPackets, DiscardedPackets, OutOfOrderPackets,
-       RoguePackets, LostPackets, TaglessPackets, Resets
+     - frerCpsSeqRcvyPassedPackets: frames whose repeated check passes at
+       their good end
+   * - 0x800 + 32f + 4
+     - ``RCV_DISCARDED``
+     - counter
+     - 0
+     - frerCpsSeqRcvyDiscardedPackets: frames whose number was already seen
+       inside the window, at their decision or, after a passed decision, at
+       their commit
+   * - 0x800 + 32f + 8
+     - ``RCV_OUT_OF_ORDER``
+     - counter
+     - 0
+     - frerCpsSeqRcvyOutOfOrderPackets: passed frames whose number is behind
+       RecovSeqNum or more than one ahead of it
+   * - 0x800 + 32f + 12
+     - ``RCV_ROGUE``
+     - counter
+     - 0
+     - frerCpsSeqRcvyRoguePackets: frames whose number lies outside the
+       window, at their decision or, after a passed decision, at their commit
+   * - 0x800 + 32f + 16
+     - ``RCV_LOST``
+     - counter
+     - 0
+     - frerCpsSeqRcvyLostPackets: clear history bits shifted out of the
+       window by a pass
+   * - 0x800 + 32f + 20
+     - ``RCV_TAGLESS``
+     - counter
+     - 0
+     - frerCpsSeqRcvyTaglessPackets: frames without an R-tag, at their
+       decision
+   * - 0x800 + 32f + 24
+     - ``RCV_RESETS``
+     - counter
+     - 0
+     - frerCpsSeqRcvyResets: timeouts and writes to ``RCV_RESET``
+
+The frame counters count only frames that their stream filter and stream
+gate passed, and each such frame once for its outcome. A frame that its
+stream gate discards, or of a blocked stream, leaves every counter and the
+state of the function unchanged. The specification's FRER recovery section
+gives the rules in full.
+
+With no other recovery counter update waiting, a count made at a decision is
+seen by a read whose access phase starts 2 cycles or more after the cycle in
+which the decision is registered for the ingress buffer. The counts made at
+a commit are seen by a read whose access phase starts 6, 7 and 10 cycles or
+more after the frame's end from the ingress buffer, for its first, second
+and third count in the order of the offsets above. A read that starts
+earlier answers the count as it stood before.
 
 FRER sequence generation
 ^^^^^^^^^^^^^^^^^^^^^^^^

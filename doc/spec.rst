@@ -370,12 +370,11 @@ runs with the values taken at its request.
 A ConfigChange that arrives while the check or the calculator runs, while
 the walker judges a new pending change against its queue, after the walker
 has switched, or while a time-step restart runs, waits until it can be
-acted on, and its request time is the time it is acted on. A second
-ConfigChange before CCT replaces the pending one with the bank contents and
-the admin registers as they are then, and if it is refused the earlier one
-is dropped too. A calculator error clears ``CONFIG_PENDING`` and counts
-``CONFIG_CHANGE_ERROR``. The copy-back takes three RAM cycles per entry, 5.8
-to 11.5 us.
+acted on, and its request time is the time it is acted on. A ConfigChange
+while a change is pending, up to the walker's switch, replaces that change
+(see Replacing a pending change). A calculator error clears
+``CONFIG_PENDING`` and counts ``CONFIG_CHANGE_ERROR``. The copy-back takes
+three RAM cycles per entry, 5.8 to 11.5 us.
 
 End of the old list
 ^^^^^^^^^^^^^^^^^^^
@@ -551,6 +550,67 @@ A nanosecond field of 10^9 or more in *B* or *R* is an error too. A result
 before time zero wraps modulo 2^48 s. The calculator answers 87 cycles after
 a request for a config change and 86 for a restart, or after 3 cycles when
 *B* is not earlier than *R* or the request is refused at once.
+
+A restart that gets an error stops the list it restarts, in the gate list
+engine and in a stream gate alike, because no cycle start can be found for
+it. The unit then shows its admin gate states (a stream gate its admin state
+and internal priority value) as if no list had run, counts one in
+``CONFIG_CHANGE_ERROR`` or ``SG_CONFIG_CHANGE_ERROR`` and raises
+``CONFIG_ERROR`` or ``SG_CONFIG_ERROR``. The operational registers keep the
+stopped list's values. A pending change whose CCT is still ahead stays
+pending and starts at its CCT like a first list, while one whose CCT the
+reference has passed takes effect first (with its ``CONFIG_CHANGED``) and
+then stops. An error answered after a further step belongs to the old
+reference and is dropped, and the restart of the new step decides. The limit
+of 2^64 ns is about 584 years, so only a step to a wrong epoch gets here.
+Software then starts the schedule again with a ConfigChange.
+
+In the gate list engine, when a pending change takes effect and then stops,
+the banks swap, ``CONFIG_CHANGED`` and ``CONFIG_ERROR`` are raised in the
+same cycle, ``CCT`` keeps its value and the copy-back runs as at any CCT.
+``RESTARTING`` clears when the error is answered, and ``OPER_GATE_STATES``
+then reads the admin states. A list that starts after a stop begins without
+hold, like a first list.
+
+Replacing a pending change
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When ConfigChange is requested while a change is pending, the new request
+replaces the pending change, in the gate list engine and in every stream
+gate instance alike. The pending change is withdrawn, and the old list runs
+on as if it had never been requested. The new request is then checked and
+its CCT computed from the admin values and its own request time, like a
+first request, and it is judged against the old list under End of the old
+list. If it is refused, neither change runs and the refusal is counted. A
+request that arrives while an earlier one is still being checked or computed
+waits until that one is pending and then replaces it. A stream gate keeps
+``CONFIG_PENDING`` set through a replacement, while the gate list engine
+clears it during the check of the new request. Both clear it on a refusal.
+
+A pending change can be replaced until its unit commits to it. The gate list
+engine commits when the walker switches to the new list (see Config change),
+and a stream gate when its updater applies the change, 19 to 72 ns ahead of
+CCT (see Stream gates). A request after that point waits until the new list
+is operational and then changes that list, with its own CCT.
+
+In a stream gate a request is acted on when the sequencer takes it, three
+cycles after the write when the sequencer is idle. Restarts and the requests
+of lower-numbered instances go first. The withdrawal and the updater never
+act on an instance in the same cycle, so the outcome is always one of the
+two above:
+
+* A request written from 19 ns before the old CCT on, the cycle of CCT
+  included, finds the old change operational and ``SG_CONFIG_CHANGED``
+  raised, and changes the new list.
+* A request written 100 ns or more before the old CCT, with the sequencer
+  idle, replaces the change, which never becomes operational. In between the
+  outcome depends on where the updater's round stands.
+* A request written while the instance's first change is still in the
+  calculator waits for the answer, which makes that change pending, and then
+  replaces it. CCT lies at least ``ConfigChangeMarginNs`` (20 us) after the
+  first request, and all that can be queued ahead (a change of every other
+  instance and a restart of all 16) adds up to about 11 us, so the first
+  change never becomes operational.
 
 Targets
 -------
@@ -932,19 +992,27 @@ after the word with the R-tag's last byte is taken at ``xgmii_rx_i``.
    * - H+5
      - Stream filter entry registered, gate lookup and recovery request issued
    * - H+7
-     - Gate state and recovery answer (H+8 when a frame end entered the
-       recovery pipeline in the same cycle)
-   * - H+8 (H+9)
+     - Gate state and recovery answer merged. The recovery function keeps
+       the counts of its answer only when the gate passed the frame
+   * - H+8
      - Decision registered for the ingress buffer
 
 The decision is therefore registered at most 12 cycles after the R-tag's last
 byte is taken, at every speed. A frame without an R-tag is decided the same
-number of cycles after its own header.
+number of cycles after its own header. Frame ends go to the recovery function
+only in cycles without a request (see "Frame ends and verdicts"), so the
+recovery answer is never delayed here.
 
 A frame's arrival time is the PTP time in the cycle its first word appears on
 the receive tap, two cycles after the word with its first byte is taken at
 ``xgmii_rx_i``. For a preemptable frame that is the first word of its first
 fragment.
+
+Two headers never fall in one cycle for frames received at the ports,
+because each follows its completing word by three cycles and the wire
+carries at most one word a cycle. The wait of a preemptable key behind an
+express one is therefore seen only when headers are driven into the
+classifier directly, as its unit testbench does.
 
 Stream identification
 ~~~~~~~~~~~~~~~~~~~~~
@@ -956,8 +1024,8 @@ that carries its VID. The lowest matching entry gives the stream handle. A
 search compares every entry in one stage and encodes the lowest match over the
 next stages, four cycles in all.
 
-An entry word changes at the end of the cycle in which its write completes
-(PREADY's cycle less the register block's own stage). A key that enters the
+An entry word changes at the end of the cycle in which its write completes,
+which is the cycle before PREADY is asserted for the access. A key that enters the
 CAM in that cycle or later sees the new word, and one that entered earlier
 sees the whole old entry. To change an entry without a search seeing a mix of
 old and new words, software clears ``VALID``, writes the address and sets
@@ -1002,10 +1070,10 @@ that software writes, and two run banks that take turns as the operational
 one. A ConfigChange copies the admin list into the spare run bank, checks it
 on the way and captures the admin registers, so later writes to the admin
 list or registers do not touch the pending change. A second ConfigChange
-while one is pending waits until that change's ConfigChangeTime and then
-takes the admin values as they stand. Clearing ``GATE_ENABLED`` stops the
-list and withdraws a pending change, and a request while it is clear is
-dropped.
+while one is pending replaces it (see Replacing a pending change), and the
+replaced change leaves the spare bank before the new list is copied in.
+Clearing ``GATE_ENABLED`` stops the list and withdraws a pending change, and
+a request while it is clear is dropped.
 
 An updater visits one instance a cycle, so each instance is visited every 16
 cycles, and applies every change 19 to 72 ns ahead of its time. Each instance
@@ -1023,7 +1091,21 @@ value. A time step holds every running or pending instance until its own
 restart is done, which takes about 2,200 cycles for all 16. A held instance
 keeps its state, and its lookups are judged against its last change time. A
 pending change whose ConfigChangeTime the new time has passed is swapped in
-at once.
+at once. A restart that the calculator answers with an error stops the
+instance's list (see Config change calculator).
+
+The updater keeps the old list's next event while a change is pending, so a
+replaced change leaves the old list exactly where it was. A replacement that
+comes inside the old change's extension window therefore resumes the old
+list at the cycle start that the extension skipped. That cycle start and the
+entries after it whose times have passed are applied at once, one per round
+of the updater, each with its own time as its change time. Lookups answered
+before the replacement saw the extended state. For example, with
+OperCycleTime 5 us, OperCycleTimeExtension 7 us, old cycle starts at 100,
+105 and 110 us and a pending CCT of 112 us, the starts at 105 and 110 us
+are skipped. A replacement written at 107 us applies the entries of the
+cycle from 105 us that have begun by then, and the old list runs on its
+grid again, with its start at 110 us, until the new change's CCT.
 
 Every interval and the cycle time must be at least 1000 ns
 (``SgMinIntervalNs``). That covers the longest delay from a frame's arrival
@@ -1054,19 +1136,105 @@ decision is answered two cycles after its request, or three when a frame end
 enters in the same cycle, and never writes. The rules for ends and commits
 are in "FRER recovery decisions" below.
 
-The counters follow the standard's names. ``RCV_ROGUE``, ``RCV_DISCARDED``
-and ``RCV_TAGLESS`` count at the decision, and ``RCV_PASSED``,
-``RCV_OUT_OF_ORDER`` and ``RCV_LOST`` at the commit, where ``RCV_LOST`` counts
-every clear history bit shifted out of the window, as the standard's history
-shift does, so the empty bits left by TakeAny count as lost too. A repeated check that fails
-at the commit counts in ``RCV_ROGUE`` or ``RCV_DISCARDED``. Note that the
-recovery request goes out together with the stream gate lookup, so a frame
-that its stream gate discards is still counted at its recovery decision. A
-frame without an R-tag counts in ``RCV_TAGLESS`` and passes only with
-``TAKE_NO_SEQUENCE`` set.
+Recovery sees only the frames that their stream filter and stream gate pass,
+because IEEE 802.1Qci filtering comes before the sequence recovery function
+of IEEE 802.1CB on reception. A frame of a blocked stream is never sent to
+recovery. The recovery request goes out together with the gate lookup, before
+the gate's answer is known, so the counts of a decision are held for a cycle
+and dropped when the merge finds the gate closed. The state is written only
+by the commit of a frame that ended good, so a frame that its gate discards,
+or that ends bad or over its maximum SDU, never changes it.
 
-A sweeper visits every function once a millisecond (every 533,333 cycles). A
-function with a nonzero ``RESET_MS`` and TakeAny clear resets at the
+Every frame that reaches recovery is counted once for its outcome. A frame
+discarded at its decision is counted there, and a frame that passed its
+decision is counted at its commit if it ends good. A frame without an R-tag
+also counts in ``RCV_TAGLESS`` at its decision. The counters follow the
+standard's names.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Frames counted
+     - Counted at
+   * - ``RCV_PASSED``
+     - frames whose repeated check passes at their good end, tagless frames
+       taken by ``TAKE_NO_SEQUENCE`` included
+     - commit
+   * - ``RCV_DISCARDED``
+     - frames whose number lies in the window and has been seen
+     - decision, or the commit of a frame that passed its decision
+   * - ``RCV_ROGUE``
+     - frames whose number lies outside the window
+     - decision, or the commit of a frame that passed its decision
+   * - ``RCV_OUT_OF_ORDER``
+     - passed frames whose number is behind RecovSeqNum or more than one
+       ahead of it
+     - commit
+   * - ``RCV_LOST``
+     - every clear history bit that a pass shifts out of the window, as the
+       standard's history shift does, so the empty bits left by TakeAny
+       count as lost too
+     - commit
+   * - ``RCV_TAGLESS``
+     - frames without an R-tag, which pass only with ``TAKE_NO_SEQUENCE``
+       set
+     - decision
+   * - ``RCV_RESETS``
+     - SequenceRecoveryReset by a timeout or by ``RCV_RESET``
+     - sweeper visit or write
+
+A frame that passed its decision counted nothing there, so a repeated check
+that fails at its commit counts it once, in ``RCV_ROGUE`` or
+``RCV_DISCARDED``. For a preemptable frame this is the verdict that discards
+it. For example, a preemptable copy that passes its decision, is preempted by
+the express copy of the same number and ends after it counts one
+``RCV_PASSED`` (the express copy) and one ``RCV_DISCARDED`` (itself). A frame
+that passed its decision and then ends bad is not counted by recovery.
+
+Note that a frame discarded at its decision has been counted before its end
+is known. If it then ends with a bad FCS or over its maximum SDU it stays
+counted in ``RCV_DISCARDED``, ``RCV_ROGUE`` or ``RCV_TAGLESS``, although IEEE
+802.1CB would not count it. The end from the ingress buffer does not tell a
+frame discarded at its decision that was intact from one that was not.
+
+The table gives the first cycle in which a register read sees a count. A
+read starts in the first cycle of its APB access phase, when its table
+request reaches the recovery unit. The figures hold when no other update of
+the recovery counters is waiting and the frame's end enters recovery in the
+cycle after the ingress buffer gives it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Count
+     - First read that sees it
+   * - at the decision
+     - 2 cycles after the decision is registered for the ingress buffer
+   * - first count of a commit
+     - 6 cycles after the frame's end from the ingress buffer
+   * - second count of a commit
+     - 7 cycles after the end
+   * - third count of a commit
+     - 10 cycles after the end
+
+The counts of one commit reach the counter RAM lowest counter first, in the
+order ``RCV_PASSED``, ``RCV_DISCARDED``, ``RCV_OUT_OF_ORDER``, ``RCV_ROGUE``
+and ``RCV_LOST``. The RAM takes about one update every two cycles, so
+updates already waiting and register accesses to the counters delay later
+ones. A read that starts earlier than the table gives answers the count as it
+stood before the event.
+
+A sweeper visits every function once a millisecond (every 533,333 cycles).
+Its millisecond count starts when the internal reset is released, and a round
+starts in the cycle after each 533,333rd cycle. A round visits functions 0 to
+63 in order, one in each cycle in which the read stage takes no frame end,
+decision or software reset and the counter path has room, so on an idle port
+function *f* is visited *f* + 1 cycles after its round starts. A decision
+and a visit of the same function are therefore never in the read stage
+together, and the visit in the cycle after a decision sees its result
+through the bypass. A tagless frame taken by ``TAKE_NO_SEQUENCE`` is a
+committed pass too, so it reloads the reset timer. A function with a nonzero ``RESET_MS`` and TakeAny clear resets at the
 ``RESET_MS``-th visit after its last committed pass and counts in
 ``RCV_RESETS``. History bits above ``HISTORY_LENGTH`` are kept, so software
 must reset a function after changing its history length.
@@ -1134,8 +1302,9 @@ pipeline carries it out:
   decision is then dropped.
 * A frame's end enters the pipeline ahead of the decision of any frame that
   starts after it on the wire, on either MAC. An end and a decision in the
-  same cycle go end first, and the decision waits one cycle. Sweeper ticks
-  wait behind both.
+  same cycle would go end first, with the decision a cycle later, but at the
+  port this does not happen, because the filter sends ends only in cycles
+  without a request. Sweeper visits wait behind both.
 * One bypass forwards the compute stage's write to the read stage when both
   hold the same function.
 * The reset timer is reloaded when a pass is committed, not at the decision.

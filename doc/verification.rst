@@ -232,134 +232,236 @@ README lists it.
 Proofs
 ------
 
-``make formal`` runs every SymbiYosys task under ``dv/formal``, as many at a
-time as the machine has cores. A task is stopped at its setup's own limit
-(600 s for the transmit setups, 3,600 s for reassembly) or else at 1,800 s.
-The run prints one line per task and fails unless every task passes, so an
-undecided proof or a time-out counts as a failure.
+``make formal`` runs every SymbiYosys task under ``dv/formal`` and then the
+planted bugs of ``dv/formal/planted_bugs.tsv``, as many tasks at a time as
+make's ``-j`` gives or else as the machine has cores. Each setup sets its own
+time limit (1,500 s for the transmit setups, 900 s for reassembly and 300 s
+for FRER), and the runner stops a task 60 s after it. The longest task took
+700 s on the loaded machine. The run prints one line per task
+with its status, its depth (``bmc`` and the depth, ``unbounded``, or the
+deepest step a cover reached) and its time. It fails unless every proof and
+every cover passes and every planted bug makes its proof fail, so an
+undecided proof, a time-out, an error, a missing setup or task, and a planted
+bug that passes or no longer applies all fail it. ``make ci`` runs ``make
+formal`` with its planted bugs.
 
-The transmit setups run selection and the MAC merge with the queue manager,
-the gate list engine and the clock enable replaced by constrained inputs
-(``omp_tx_formal``). Frames are 20 to 124 bytes, at most three classes are
-active, open times stay below 512 ns and only 10 Gb/s is run. The same
-properties run in simulation through ``omp_tx_props``. Depths 28 and 40 stop
-short of the point where either property could first fail (about 50 and 90
-cycles), so those two results are weak.
+There is one setup per property, each with a proof task and a cover task.
+The proofs run at small sizes, which are set through ``omp_cfg_t`` and the
+harnesses and never by a change to the design. Two fields of ``omp_cfg_t``
+hold the sizes of preemption.
 
-``tx_gate_verify`` replays one pinned schedule in which a verify mPacket could
-slip in front of a preemptable frame. Its assumptions already fix most inputs,
-but as assumptions they leave the solver a full copy of the design at every
-step, and the run was stopped at 600 s after step 73 of 95. The script now ties
-those inputs to the same constants and releases reset after the first cycle
-(a later release only delays the same trace), which lets the unrolled design
-fold down, and the task finishes in under 30 s. When a verify mPacket is
-again allowed out in the cycle a preemptable start arrives, the task fails at
-step 88, as it did before that fix.
+.. list-table::
+   :header-rows: 1
 
-The reassembly setup checks the reassembly property on ``omp_mm_rx``: at the
-preemptable output every frame delivered without error is one source frame
-whole, delivered once and in order. A free source sends frames of one to
-three fragments, each word carrying its frame's id, index and length, and the
-link may drop an mPacket, flip one bit or insert ``/E/``, with express frames
-in between. The CRC step is replaced in both source and receiver by a
-rotate-and-XOR step that still catches every single flipped bit, which made
-the run about four times faster. Depth 82 covers about two multi-fragment
-frames, and an earlier run of it took 34 minutes. In the loaded run below it
-was stopped at the 2,400 s limit that run had, so its setup now allows
-3,600 s. The same property runs as concurrent SVA at the end of ``omp_mm_rx``
-in every simulation, with the real CRC.
+   * - Field
+     - Product value
+     - Use
+   * - ``min_frame_bytes``
+     - 60
+     - Length a frame is padded to. With its CRC it is the shortest mPacket
+       the receiver takes, and the least data left behind a cut.
+   * - ``frag_step_bytes``
+     - 64
+     - Step of the minimum fragment, which carries ``frag_step_bytes`` × (1 +
+       addFragSize) − 4 data bytes
 
-The FRER setup runs sequence recovery (``omp_frer_rcv`` with its vector and
-count units) with two recovery functions, a history length of 4, free traffic
-on both MACs, free function resets and sequence numbers near the wrap (0 to 7
-and 65,528 to 65,535). The counter bank is replaced by one with free
-handshakes and no storage. It checks that no function delivers a sequence number
-twice within the window of the highest number it has delivered.
-
-The table gives one run of ``make formal`` on the 8-core machine under heavy
-load from other jobs (7 passed, 3 failed). ``tx_gate_verify`` failed there at
-its 600 s limit and was rerun alone after its change. Selection now waits
-three cycles after a change of speed or addFragSize before a start, which
-includes the one after reset, so the cover's pinned gate run was lengthened
-from 84 ns to 88 ns and reaches its frame at step 51 (115 s alone). Still
-failing are ``tx_wait_prove`` and ``reassembly_bmc``.
+The express wait allowance grows byte for byte with both, so it is 160 + 64
+× addFragSize bytes at the product sizes and 52 + 8 × addFragSize bytes with
+both at 8. A bounded proof runs at least through the step at which its own
+cover task first reaches the start of a violating scenario, and for the
+express wait through the first step at which the wait that follows could
+overrun.
 
 .. list-table::
    :header-rows: 1
 
    * - Task
      - What it shows
-     - Setup
+     - Size
      - Mode and depth
+     - Cover
      - Result
      - Time
-   * - ``tx_gate_bmc``
-     - No frame byte while its gate is closed
-     - Free harness, three classes, 20 to 64 bytes
-     - bmc, 28
+   * - ``reassembly:bmc``
+     - Every preemptable frame delivered good is one source frame whole,
+       delivered once and in order (``omp_mm_rx``)
+     - Fragments of 4 data bytes, ``min_frame_bytes`` 4, one to three
+       fragments a frame, lossy link
+     - bmc, 33
+     - step 32
      - pass
-     - 409 s
-   * - ``tx_gate_verify``
-     - The same, on the pinned verify race
-     - One class, 60 bytes, pinned schedule
+     - 172 s
+   * - ``reassembly:cover``
+     - The second multi-fragment frame delivered whole with an express frame
+       between its fragments
+     - As above, clean link
+     - cover, 36
+     - reached at step 32
+     - pass
+     - 81 s
+   * - ``tx_gate:bmc``
+     - No frame byte leaves while the gate of its class is closed (selection
+       and the MAC merge)
+     - Two classes, frames of 4 to 64 bytes, ``min_frame_bytes`` and
+       ``frag_step_bytes`` 8, 10 Gb/s at the link's word rate
+     - bmc, 33
+     - step 32
+     - pass
+     - 700 s
+   * - ``tx_gate:cover``
+     - A gate closes on a ready frame that would still be sending at the
+       close, and on a preemptable frame cut for an express frame and still
+       suspended
+     - As above, with one pinned gate run of 52 ns and 12-byte frames
+     - cover, 36
+     - reached at steps 7 and 32
+     - pass
+     - 31 s
+   * - ``tx_gate:verify``
+     - The same property on the pinned verify race
+     - One class, 60 bytes, product sizes, pinned schedule
      - bmc, 95
+     - none
      - pass
-     - 16 s
-   * - ``tx_gate_cover``
-     - A frame ends just ahead of a gate close
-     - One class, 60 bytes, pinned schedule
-     - cover, 60
-     - reached at step 51
-     - 115 s
-   * - ``tx_wait_bmc``
-     - An express start reaches the wire within the express wait allowance
-     - Free harness, three classes, 20 to 124 bytes
-     - bmc, 40
-     - pass
-     - 385 s
-   * - ``tx_wait_prove``
-     - The same, unbounded
-     - Two classes, gate list off, 20 to 124 bytes
-     - prove (PDR)
-     - TIMEOUT
-     - 600 s
-   * - ``tx_wait_cover``
-     - An express frame starts during a 124-byte preemptable frame
-     - Two classes, gate list off
-     - cover, 55
-     - reached at step 48
-     - 208 s
-   * - ``reassembly_bmc``
-     - Reassembly property at the preemptable output
-     - Free source and lossy link, one to three fragments
-     - bmc, 82
-     - TIMEOUT, no failure through step 75
-     - 2,400 s
-   * - ``reassembly_cover``
-     - A second frame is reassembled
-     - As above
-     - cover, 100
-     - reached at step 87
-     - 1,704 s
-   * - ``frer_bmc``
-     - No sequence number delivered twice within the window
-     - Two functions, history 4, numbers near the wrap
-     - bmc, 21
-     - pass
-     - 442 s
-   * - ``frer_cover``
-     - A preemptable frame delivered, a commit refused, a duplicate discarded
-     - As above
-     - cover, 16
-     - reached at step 9
      - 14 s
+   * - ``tx_wait:bmc``
+     - An express start reaches the wire within the express wait allowance
+     - Two classes, gate list off, frames of 4 to 200 bytes,
+       ``min_frame_bytes`` and ``frag_step_bytes`` 8, clock enable held high
+     - bmc, 38
+     - step 10, so an overrun at step 31 (addFragSize 0) to 37 (3)
+     - pass
+     - 552 s
+   * - ``tx_wait:cover``
+     - An express start given while the preemptable MAC holds a frame, and an
+       express frame started while a fragment is on the wire
+     - As above
+     - cover, 24
+     - reached at steps 10 and 18
+     - pass
+     - 17 s
+   * - ``frer:prove`` and ``frer:cover``
+     - Recovery never passes a sequence number twice inside its history
+       window (``omp_frer_rcv``)
+     - See the FRER setup
+     - k-induction, unbounded
+     - step 10
+     - pass
+     - 13 s and 22 s
 
-``tx_wait_prove`` has never closed. An inductive invariant for it has to
-relate the frame and fragment counters, the verify timer, the clock enable
-accumulator and the selection budgets, and within 600 s PDR gets to frame 21
-without finding one. No unbounded result stands for any proof. The
-counterexample the verify task found, a verify mPacket slipping in front of a
-preemptable frame, is also replayed by ``unit-tx_race``.
+The reassembly setup drives ``omp_mm_rx`` from a free source of mPackets.
+Every data word carries its frame's id, its word index and the frame length,
+so the checker at the preemptable output can tell a whole frame from a joined
+one. The link may drop an mPacket, flip one bit of it or put ``/E/`` in it,
+and the source may abandon a frame or send an express frame between two
+fragments. The CRC step is replaced in source and receiver alike by a
+rotate-and-XOR step that still catches every single flipped bit. With
+fragments of 4 data bytes an mPacket takes six cycles, so the second
+multi-fragment frame with an express frame inside it comes out whole at step
+32, and the bmc task runs through that step. The cover task runs on a link
+that loses nothing, which can only make the first reach later. A cover run
+on the lossy link also reached it first at step 32.
+
+The transmit setups run selection and the MAC merge in ``omp_tx_formal``,
+with the queue manager and the gate list engine replaced by constrained
+inputs, and only 10 Gb/s. For the gate property the clock enable keeps the
+exact word rate of the link (469 words every 800 cycles), because a faster
+wire would hide a guard band that is too short. The frame data, the CRC and
+the abandon timer are free inputs. The cover reaches two scenarios in which a
+frame would still be sending at a gate close. At step 7 a gate closes on a
+ready frame whose wire time is longer than the run it had left, which
+selection holds back. At step 32 a preemptable frame that was cut at its
+first legal boundary for an express frame is still suspended when its gate
+closes, and the bmc task runs through that step. The second scenario cannot
+come much sooner, because a preemptable frame starts only when the whole
+frame and the 28 bytes of guard slack fit before the close. Pinned runs of
+46 to 64 ns opening in cycles 0 to 3 reached it at step 32 or later.
+
+The express wait is counted in clock enables, so its setup holds the enable
+high. Its allowance is 20 enables at addFragSize 0 and 26 at addFragSize 3
+with the small sizes. The cover reaches an express start given while the
+preemptable MAC holds a frame at step 10. The wait that follows can overrun
+its allowance no sooner than step 31 at addFragSize 0 and step 37 at
+addFragSize 3, and the bmc task runs through step 37.
+
+The FRER setup runs sequence recovery (``omp_frer_rcv`` with its vector and
+count units) with two recovery functions, a history length of 4, a
+millisecond of six cycles, free traffic on both MACs, free function resets
+and timeouts, free stream gate answers (``rsp_count_i``) and sequence
+numbers near the wrap (0 to 7 and 65,528 to 65,535). The counter RAM is
+replaced by one with free handshakes and no storage. It checks that no
+function delivers a sequence number twice within the window of the highest
+number it has delivered (``omp_frer_deliver_check``). The proof is
+k-induction at depth 12 and holds without a bound. The harness states the
+invariants that the induction needs as assertions, and they are proved with
+the property: the checker's window of each function equals the recovery
+state of the cycle before, an express frame that has passed its decision
+still passes on the stored state until it ends, the stored configuration
+keeps the values the harness writes, and the request queue's pointers agree
+with its fill level. At depth 6 the induction does not close, at depth 8 it
+does. The cover task reaches a second copy of a delivered number asking for its
+decision after a wrap, and after a timeout, both first at step 10. The same
+property runs as concurrent SVA in ``unit-frer_rcv`` and, bound into every
+recovery instance, in every top-level test.
+
+The planted bug P4 removes the read stage's bypass of the compute stage's
+write. The proof then fails in its base case at step 9, where a second copy
+ends right behind the first on the other MAC and is delivered again.
+
+Planted bugs
+~~~~~~~~~~~~
+
+``dv/formal/planted_bugs.tsv`` lists one deliberate test bug per property.
+``make formal`` applies each to a copy of the RTL in its build folder, never
+to the product, and requires the named proof to fail.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bug
+     - Proof
+     - Change
+     - Result
+   * - P1
+     - ``reassembly:bmc``
+     - A new SMD-S no longer restarts the output frame in ``omp_mm_rx``, so
+       the words of the next frame continue the lost one
+     - fails at step 17 (``preempt_first_opens_a``), 10 s
+   * - P2
+     - ``tx_gate:bmc``
+     - Selection starts a frame alone without its guard band
+       (``fits_alone`` tied high in ``omp_tx_sel``)
+     - fails at step 11 (``gate_closed_a``), 15 s
+   * - P3
+     - ``tx_wait:bmc``
+     - A waiting express frame no longer cuts the preemptable fragment
+       (``express_wait`` tied low in ``omp_mm_tx``)
+     - fails at step 34 (``express_wait_a``), 241 s
+   * - P4
+     - ``frer:prove``
+     - The read stage's bypass of the compute stage's write removed in
+       ``omp_frer_rcv``
+     - fails at step 9 (``no_repeat_in_window_a``), 11 s
+
+The run of the table took 12.1 minutes of wall time and 27.6 core-minutes
+(user and system time of all tasks) on the 8-core machine, with three tasks
+at a time while other jobs kept the load average between 20 and 36. The two
+transmit bmc tasks take most of it (700 s and 552 s) and set the wall time.
+The planted bugs take about 4 minutes of task time, mostly P3, which fails
+only at step 34.
+
+The same properties run as concurrent SVA in simulation. The top-level
+testbench binds ``omp_tx_props`` into ``omp_tsn_port`` for the gate and
+express wait properties. The reassembly property is part of the assertions
+at the end of ``omp_mm_rx``, in the form the receiver can check by itself: a
+frame ends good only when the CRC of the words it delivered matches the FCS
+it accepted, a continuation is joined only to the open frame of its number
+and count, and every output frame begins with a first word. It runs in every
+top-level test and in ``unit-mm_rx``. ``unit-mm_tx`` binds ``omp_tx_props`` with the express
+wait alone, because its testbench plays selection and closes a gate under a
+frame on purpose to check the overrun event. ``unit-tx_sel`` has no MAC merge
+and no wire, so neither transmit property applies there, and selection's own
+assertions run instead.
 
 Mutants
 -------
@@ -390,21 +492,43 @@ built are covered as follows.
      - ``unit-frer_rcv`` (every order of decisions and ends on the two
        MACs), ``cls_frer_recovery_10g``, ``cls_frer_recovery_2g5``
    * - The planted-fault traces of the recovery model
-     - ``unit-frer_rcv`` replays the two-MAC orderings; the bounded proof
-       ``frer`` fails at step 9 with the bypass removed
+     - ``unit-frer_rcv`` replays the two-MAC orderings, and the unbounded
+       proof ``frer:prove`` fails at step 9 with the bypass removed (P4)
    * - A frame that starts to arrive while its stream gate is open and is
        looked up after the gate closes, and the reverse
      - ``unit-stream_gate`` (lookups within 4 ns of a change),
-       ``cls_gates_10g``, ``cls_gates_1g``
+       ``cls_gates_10g``, ``cls_gates_1g``, ``cls_gate_edge_10g``,
+       ``cls_gate_edge_1g``
    * - A stream gate list with an interval, or an interval cut at the cycle
        end, below the minimum
      - ``unit-stream_gate`` (refused changes), ``cls_gates_*``
    * - A sequence wrap during a reset timeout
      - ``unit-frer_rcv``, ``cls_frer_timeout``
+   * - Frames 65533 to 65535, a reset by the sweeper, then 0, 1, 65535 and 2
+       on both MACs, the preemptable copy of 1 decided in the cycle of the
+       sweeper's visit of its function
+     - ``frer_wrap_sweep_10g``, ``frer_wrap_sweep_1g``
+   * - Recovery counters of streams whose gate is closed for part of the
+       run, with duplicates, rogue numbers and tagless frames on both MACs,
+       and preemptable copies refused at their commit
+     - ``unit-ing_cls``, ``unit-frer_rcv``, ``frer_gate_counters_10g``,
+       ``frer_gate_counters_1g`` (every stream and recovery counter,
+       RecovSeqNum and the history compared exactly)
+   * - A stream gate ConfigChange that replaces a pending one while a second
+       instance's change is pending, a replacement with an earlier CCT, one
+       inside the old change's extension window, a refused one, and one
+       written while the first request is still in the calculator
+     - ``unit-stream_gate``, ``frer_sg_replace_10g``, ``frer_sg_replace_1g``
+   * - A time step that the calculator cannot take (2 x 10^10 s) with lists
+       running and changes pending, and a further step while the restarts
+       run
+     - ``unit-stream_gate``
    * - A CAM write while frames of that stream are searched
      - ``unit-stream_cam`` (every search in flight checked against the
-       ordering rule), ``cls_cam_rewrite_10g``, ``cls_cam_rewrite_2g5``
-       (frames within 6 cycles of the write are left unchecked)
+       ordering rule), ``cls_cam_rewrite_10g``, ``cls_cam_rewrite_2g5``,
+       ``cls_cam_edge_10g``, ``cls_cam_edge_1g`` (keys one cycle before, in
+       the cycle of and one cycle after a write of an address word and of
+       the ``VALID`` word, on both MACs)
    * - Oversize frames with and without blocking
      - ``unit-ing_cls``, ``cls_max_sdu_10g``, ``cls_max_sdu_1g``
    * - Back-to-back 64-byte frames at 10 Gb/s in both directions with every
@@ -412,9 +536,90 @@ built are covered as follows.
      - ``cls_b2b_10g`` (2,000 frames), ``cls_b2b_100k`` (100,000 frames,
        outside CI in ``dv/tests/long_cls.txt``)
 
+The classifier model predicts one outcome for every frame. A frame's
+arrival is the PTP time two cycles after the cycle in which its first data
+word is on ``xgmii_rx_i`` with ``rx_ce_i`` high, and its key enters the CAM
+three cycles after the word that completes its header. The CAM sees a word
+write from the cycle in which the write completes. The gate edge tests plan
+each frame's slot from the link partner's clock enable and then set the
+list's change times from the PTP time of the arrival cycle, so that the
+arrival falls one cycle before, in the cycle of or one cycle after a change.
+Every classifier and FRER test prints how many frames it left unchecked, and
+the count is 0 in each. Two points are still taken from the design through
+the decision probe rather than from the ports: the cycle of a CAM word write
+(the specification now fixes it as the cycle before PREADY, so the probe can
+go) and the cycle of a sweeper visit in ``frer_wrap_sweep_*``, which places
+one frame only. The stream gate tests write ``SG_CTRL`` only with no frame
+in flight and send no frame for 3,000 cycles after a time step, because the
+specification gives neither which lookups see a new ``SG_CTRL`` value nor a
+bound on one instance's restart.
+
 Every register of the map is read after reset, written with patterns and
 read back, and every undecoded word of the 64 KB space is checked for
 PSLVERR (``regs_reset_values``, ``regs_read_write``). ``regs_first_cycle``
 makes an access to a page and to every window in the first cycle after each
 reset, and ``regs_random_traffic`` mixes register accesses with traffic in
 both directions.
+
+Whole-port test
+---------------
+
+``sys_all_10g`` (and ``sys_all_1g``, in ``dv/tests/list_sys.txt``) runs the
+port with every feature on and frames in both directions at once. The
+transmit side runs a gate list whose main list calls a sub-list four times
+and holds and releases the preemptable classes, with preemption enabled,
+verification on and answered by the link partner model, classes 0 to 3
+preemptable and 4 to 7 express, and an R-tag inserted on about a third of
+the frames from four sequence generation functions. Class 7 is open in every
+entry, so its frames show the express wait alone. The receive side carries
+express and fragmented preemptable frames (express frames placed between the
+fragments), two copies of one sequence on two VLANs through a stream gate
+running a four-entry list and one recovery function, a stream with a maximum
+SDU behind the same gate, a stream with a maximum SDU that blocks, and frames
+of no stream. The partner also sends one SMD-V in the middle of the traffic.
+
+The checks are those of the gate list, preemption, receive and classifier
+tests, on the same reference models: every word against
+``tx_gate_state_o`` and every FCS and mCRC in the wire monitor, every gate
+change against the schedule (at most 2 cycles late), every transmitted
+frame's start against its gate and guard band on its length with the R-tag,
+the express wait of class 7 frames that found no other express, verify or
+respond mPacket ahead of them against the reference bound, the transmit
+counters, ``SEQ_GEN`` and the capture check. On receive, every frame's
+delivery or discard and its metadata, the stream and recovery counters,
+``BLOCKED`` and its interrupt, and the MAC merge and ingress buffer counters
+are compared exactly with the models. The test fails if no frame was cut, no
+frame got an R-tag, no class 7 frame could be measured, or the model shows
+no gate discard, maximum SDU discard, block, duplicate discard or
+reassembled frame.
+
+The test reads nothing inside the design, so it runs unchanged without
+``OMP_CLS_PROBE`` and the RTL binds. The CAM is written before any frame
+arrives, and the model takes each word from the cycle of its APB answer,
+which is exact when no key is searched near the write.
+
+The table gives the runs of seed 601 and 602 with the simulator. The
+gate-level runs leave out ``OMP_CLS_PROBE``, the RTL binds and the cover
+points, so the testbench draws other random traffic from the same seed than
+the RTL run with the full file list does. The RTL run with the gate-level
+file list gives the same frames, counters and times as the netlist.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Frames
+     - Simulated time
+     - Wall time, RTL
+     - Wall time, netlist
+   * - ``sys_all_10g``
+     - 120 transmitted (12 to 15 cut), about 210 received of which about
+       145 reach the fabric
+     - 80 to 83 us
+     - 10 to 20 s
+     - 80 to 90 s
+   * - ``sys_all_1g``
+     - 60 transmitted, about 90 received
+     - 335 us
+     - 15 to 19 s
+     - 271 s
