@@ -14,7 +14,7 @@ include tools/tools.mk
 .PHONY: all ci lint test test-verilator elab unit coverage model formal mutants mutants-ci mutants-equiv clean
 all: lint test elab
 
-ci: lint test elab mutants-ci
+ci: lint test elab mutants-ci formal coverage
 
 $(BUILD):
 	@mkdir -p $@
@@ -52,26 +52,30 @@ elab: | $(BUILD)
 	$(ELAB_CMD) > $(BUILD)/elab.txt 2>&1 || (cat $(BUILD)/elab.txt; exit 1)
 	@tail -n 3 $(BUILD)/elab.txt
 
-# Line and branch coverage of rtl/ under Verilator, outside CI for now
+# Every unit seed and top-level test under Verilator from one coverage build
+# per testbench, with line and branch coverage of rtl/ merged over them and
+# the cover points of dv/tb/omp_cover.sv. It fails on a failed run, a figure
+# below 90% or a cover point without a hit. Known failures are those of the
+# lists, dv/unit/NAME/known and, under Verilator alone,
+# dv/coverage/known_verilator.tsv.
+VL_JOBS ?= $(shell nproc)
 coverage: | $(BUILD)
-	$(PYTHON) dv/coverage/run_coverage.py --build $(BUILD)/cov \
+	$(PYTHON) dv/coverage/run_coverage.py --jobs $(VL_JOBS) --build $(BUILD)/cov \
 	  --rtl-f $(RTL_F) --macro-f $(MACRO_F) --tb-f $(TB_F)
 
-# The unit testbenches and the top-level suite under Verilator, outside CI
-# for now. Known failures are those of the lists, dv/unit/NAME/known and,
-# for Verilator alone, dv/unit/NAME/known_verilator.
-VL_JOBS ?= 8
+# The same runs judged as tests only, reusing the coverage build when current
 test-verilator: | $(BUILD)
-	$(PYTHON) dv/coverage/run_coverage.py --tests-only --reuse --jobs $(VL_JOBS) --build $(BUILD)/vl \
+	$(PYTHON) dv/coverage/run_coverage.py --tests-only --reuse --jobs $(VL_JOBS) --build $(BUILD)/cov \
 	  --rtl-f $(RTL_F) --macro-f $(MACRO_F) --tb-f $(TB_F)
 
 # Murphi models of the protocols, outside CI
 model: | $(BUILD)
 	$(PYTHON) dv/model/run_models.py --build $(BUILD)/model
 
-# SymbiYosys proofs, outside CI until every unit runs at the top level
+# SymbiYosys proofs and the planted bugs of dv/formal/planted_bugs.tsv, as
+# many tasks at a time as make's -j or the cores allow, each with its own limit
 formal: | $(BUILD)
-	cd dv/formal && $(PYTHON) run_formal.py --build $(abspath $(BUILD))/formal
+	cd dv/formal && $(PYTHON) run_formal.py --build $(abspath $(BUILD))/formal --planted
 
 # Deliberate one-line faults, table in dv/mutants/mutants.tsv
 mutants: | $(BUILD)

@@ -1,13 +1,16 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of rtl/ from the top-level and unit testbenches, under Verilator.
+"""Line, branch and cover point coverage of rtl/ from the top-level and unit testbenches, under Verilator.
 
-With --tests-only the same runs are built without coverage and only judged."""
+With --tests-only the same runs are only judged."""
 
 import argparse
+import os
 import re
 import shlex
+import shutil
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
@@ -20,14 +23,29 @@ TARGET = 90.0
 BRANCH_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 
 
-def verilator_command(top, filelists, obj, jobs, coverage):
-    command = ["verilator", "--cc", "--exe", "--build", "--timing", "--assert"]
-    if coverage:
-        command += ["--coverage-line", "--coverage-user"]
+def cores():
+    return len(os.sched_getaffinity(0))
+
+
+def verilator_command(top, filelists, obj, jobs, keep_calls):
+    command = ["verilator", "--cc", "--exe", "--build", "--timing", "--assert",
+               "--coverage-line", "--coverage-user"]
+    # The top-level testbench keeps its tasks and functions as calls. Inlined,
+    # its tests made one coroutine of 600,000 lines that took over an hour to
+    # verilate and compile. Only its tasks touch module variables (IMPURE),
+    # and every test passes with them as calls. The unit testbenches inline
+    # as usual: unit-tx_sel fails with calls, and two others write into the
+    # design from a task, which a call cannot do.
+    if keep_calls:
+        command += ["-fno-inline-funcs", "-Wno-IMPURE"]
+    # Small C++ files at -O1 compile in parallel. X is random at startup and
+    # in X assignments, seeded per run.
     command += ["-j", str(jobs), "--build-jobs", str(jobs),
-               "--timescale", "1ns/1ps", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-               "--top-module", top, "--prefix", "Vsim", "-Mdir", str(obj), "-o", "sim",
-               str(HERE / "verilator.vlt"), str(HERE / "sim_main.cpp")]
+                "--output-split", "20000", "--output-split-cfuncs", "2000",
+                "-CFLAGS", "-O1", "--x-assign", "unique", "--x-initial", "unique",
+                "--timescale", "1ns/1ps", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                "--top-module", top, "--prefix", "Vsim", "-Mdir", str(obj), "-o", "sim",
+                str(HERE / "verilator.vlt"), str(HERE / "sim_main.cpp")]
     for filelist in filelists:
         command += ["-f", str(filelist)]
     return command
@@ -46,40 +64,72 @@ def stale(binary, filelists):
     return any(path.exists() and path.stat().st_mtime > built for path in sources)
 
 
-def compile_testbench(name, top, filelists, folder, jobs, reuse, coverage=True):
+def compile_testbench(name, top, filelists, folder, jobs, reuse, keep_calls=False):
     """Verilate and compile one testbench, return (binary or None, seconds)."""
     folder.mkdir(parents=True, exist_ok=True)
     binary = folder / "obj" / "sim"
-    if reuse and binary.exists() and not stale(binary, filelists):
+    command = verilator_command(top, filelists, folder / "obj", jobs, keep_calls)
+    stamp = folder / "obj" / "command.txt"
+    if (reuse and binary.exists() and stamp.exists()
+            and stamp.read_text() == shlex.join(command) + "\n" and not stale(binary, filelists)):
         return binary, 0.0
+    # Files of an earlier build would only mislead
+    shutil.rmtree(folder / "obj", ignore_errors=True)
     start = time.monotonic()
     with open(folder / "build.log", "w") as log:
-        result = subprocess.run(verilator_command(top, filelists, folder / "obj", jobs, coverage),
-                                cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
+        returncode, cpu = run_measured(command, log, None)
     seconds = time.monotonic() - start
-    ok = result.returncode == 0 and binary.exists()
-    print(f"{'built' if ok else 'BUILD FAILED'} {name} in {seconds:.0f} s ({folder / 'build.log'})",
-          flush=True)
+    CPU_SECONDS[0] += cpu
+    ok = returncode == 0 and binary.exists()
+    if ok:
+        stamp.write_text(shlex.join(command) + "\n")
+    print(f"{'built' if ok else 'BUILD FAILED'} {name} in {seconds:.0f} s on {jobs} jobs,"
+          f" {cpu:.0f} CPU s ({folder / 'build.log'})", flush=True)
     return (binary if ok else None), seconds
 
 
-def simulate(binary, arguments, folder, timeout):
+# CPU seconds of every build and run, children included
+CPU_SECONDS = [0.0]
+
+
+def run_measured(command, log, timeout):
+    """Run a command from the repository root, return (exit status or None on a time-out,
+    CPU seconds of it and its children)."""
+    process = subprocess.Popen(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
+    expired = threading.Event()
+
+    def expire():
+        expired.set()
+        process.kill()
+
+    timer = threading.Timer(timeout, expire) if timeout else None
+    if timer:
+        timer.start()
+    _, status, usage = os.wait4(process.pid, 0)
+    if timer:
+        timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    cpu = usage.ru_utime + usage.ru_stime
+    return (None if expired.is_set() else process.returncode), cpu
+
+
+RANDOM_INIT = False
+
+
+def simulate(binary, arguments, seed, folder, timeout):
     """Run one simulation, return (status, seconds). Its counters go to folder/coverage.dat."""
     (folder / "coverage.dat").unlink(missing_ok=True)
     command = [str(binary)] + arguments + [
+        f"+verilator+seed+{seed}", f"+verilator+rand+reset+{2 if RANDOM_INIT else 0}",
         # Keep going after $error, as the simulator of the normal tests does
         "+verilator+error+limit+1000000",
         f"+verilator+coverage+file+{folder / 'coverage.dat'}"]
     (folder / "command.txt").write_text(shlex.join(command) + "\n")
     start = time.monotonic()
     with open(folder / "sim.log", "w") as log:
-        try:
-            result = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
-                                    timeout=timeout)
-            returncode = result.returncode
-        except subprocess.TimeoutExpired:
-            returncode = None
+        returncode, cpu = run_measured(command, log, timeout)
     seconds = time.monotonic() - start
+    CPU_SECONDS[0] += cpu
     if returncode is None:
         return "TIMEOUT", seconds
     if returncode < 0:
@@ -89,7 +139,21 @@ def simulate(binary, arguments, folder, timeout):
     return ("PASS" if passed else "FAIL"), seconds
 
 
-def read_lists(paths):
+def read_known_verilator():
+    """Runs that fail under Verilator alone, with their causes, from known_verilator.tsv.
+    A run is a top-level test's name or "unit NAME seed N"."""
+    known = {}
+    path = HERE / "known_verilator.tsv"
+    if path.exists():
+        for line in path.read_text().splitlines():
+            if not line.strip() or line.startswith("#"):
+                continue
+            name, _, reason = line.partition("\t")
+            known[name.strip()] = reason.strip() or "known failure under Verilator"
+    return known
+
+
+def read_lists(paths, known_verilator):
     """Tests as (name, seed, plusargs, known reason) from the top-level lists."""
     tests = []
     for path in paths:
@@ -99,7 +163,8 @@ def read_lists(paths):
             if not fields:
                 continue
             known = re.match(r"\s*KNOWN:\s*(.*)", comment)
-            tests.append((fields[0], int(fields[1]), fields[2:], known.group(1) if known else ""))
+            reason = known.group(1) if known else known_verilator.get(fields[0], "")
+            tests.append((fields[0], int(fields[1]), fields[2:], reason))
     return tests
 
 
@@ -107,48 +172,48 @@ def run_top(binary, test, build, timeout):
     name, seed, plusargs, known = test
     folder = build / "top" / name
     folder.mkdir(parents=True, exist_ok=True)
-    frames = subprocess.run([sys.executable, "dv/scripts/gen_frames.py", "--seed", str(seed),
-                             "--out", str(folder / "frames")], cwd=ROOT, capture_output=True,
-                            text=True)
-    (folder / "frames.log").write_text(frames.stdout + frames.stderr)
-    if frames.returncode != 0:
+    with open(folder / "frames.log", "w") as log:
+        returncode, cpu = run_measured([sys.executable, "dv/scripts/gen_frames.py", "--seed",
+                                        str(seed), "--out", str(folder / "frames")], log, None)
+    CPU_SECONDS[0] += cpu
+    if returncode != 0:
         return dict(name=name, status="FAIL", cause="frames", seconds=0.0, known=known,
                     folder=folder)
 
-    arguments = [f"+TEST={name}", f"+FRAMES={folder / 'frames'}", f"+LOGDIR={folder}",
-                 f"+verilator+seed+{seed}"] + plusargs
-    status, seconds = simulate(binary, arguments, folder, timeout)
+    arguments = [f"+TEST={name}", f"+FRAMES={folder / 'frames'}", f"+LOGDIR={folder}"] + plusargs
+    status, seconds = simulate(binary, arguments, seed, folder, timeout)
     cause = "" if status == "PASS" else "simulation"
     if status == "PASS":
-        check = subprocess.run([sys.executable, "dv/scripts/check_capture.py", "--dir",
-                                str(folder)], cwd=ROOT, capture_output=True, text=True)
-        (folder / "capture.log").write_text(check.stdout + check.stderr)
-        if check.returncode != 0:
+        with open(folder / "capture.log", "w") as log:
+            returncode, cpu = run_measured([sys.executable, "dv/scripts/check_capture.py", "--dir",
+                                            str(folder)], log, None)
+        CPU_SECONDS[0] += cpu
+        if returncode != 0:
             status, cause = "FAIL", "capture check"
+    (folder / "seconds.txt").write_text(f"{seconds:.1f}\n")
     return dict(name=name, status=status, cause=cause, seconds=seconds, known=known, folder=folder)
 
 
 def read_known(unit):
-    """Known failing seeds of a unit testbench with their reasons, from dv/unit/NAME/known and,
-    for failures under Verilator alone, dv/unit/NAME/known_verilator."""
+    """Known failing seeds of a unit testbench with their reasons, from dv/unit/NAME/known."""
     known = {}
-    for name in ("known", "known_verilator"):
-        path = ROOT / "dv" / "unit" / unit / name
-        if path.exists():
-            for line in path.read_text().splitlines():
-                seed, _, reason = line.strip().partition(" ")
-                if seed:
-                    known[int(seed)] = reason.strip() or "known failure"
+    path = ROOT / "dv" / "unit" / unit / "known"
+    if path.exists():
+        for line in path.read_text().splitlines():
+            seed, _, reason = line.strip().partition(" ")
+            if seed:
+                known[int(seed)] = reason.strip() or "known failure"
     return known
 
 
-def run_unit(binary, unit, seed, build, timeout):
+def run_unit(binary, unit, seed, build, timeout, known_verilator):
     folder = build / "unit" / unit / f"seed{seed}"
     folder.mkdir(parents=True, exist_ok=True)
-    status, seconds = simulate(binary, [f"+verilator+seed+{seed}"], folder, timeout)
-    return dict(name=f"unit {unit} seed {seed}", status=status,
-                cause="" if status == "PASS" else "simulation", seconds=seconds,
-                known=read_known(unit).get(seed, ""), folder=folder)
+    status, seconds = simulate(binary, [], seed, folder, timeout)
+    name = f"unit {unit} seed {seed}"
+    known = read_known(unit).get(seed, "") or known_verilator.get(name, "")
+    return dict(name=name, status=status, cause="" if status == "PASS" else "simulation",
+                seconds=seconds, known=known, folder=folder)
 
 
 def report_run(result):
@@ -243,11 +308,19 @@ def tally(points, exclusions):
 
 
 def user_points(points):
+    """Hits of every covergroup bin (labelled cg_...) and cover property, summed over the runs."""
     covered = {}
     for keys, count in points:
-        if keys.get("page", "").startswith(("v_user", "v_covergroup")):
-            label = f"{keys.get('f')}:{keys.get('l')} {keys.get('h', '')}"
-            covered[label] = covered.get(label, 0) + count
+        page = keys.get("page", "")
+        if page.startswith("v_covergroup"):
+            label = keys.get("h") or f"{keys.get('f')}:{keys.get('l')}"
+        elif page.startswith("v_user"):
+            # A cover property bound into a unit testbench and into the top
+            # level has two hierarchies but one source line
+            label = f"{keys.get('f')}:{keys.get('l')} {keys.get('h', '').split('.')[-1]}"
+        else:
+            continue
+        covered[label] = covered.get(label, 0) + count
     return covered
 
 
@@ -268,6 +341,17 @@ def has_code(name):
     source = re.sub(r"//.*", "", (ROOT / name).read_text(errors="replace"))
     return bool(re.search(r"\b(always\w*|initial|function|task)\b", source)
                 or re.search(r"\bassign\b[^;]*\?", source))
+
+
+def least_covered(files):
+    """Files as (name, line %, branch %), the lower of the two figures first."""
+    rows = []
+    for name, entry in files.items():
+        lines = entry["lines"].values()
+        arms = entry["branches"].values()
+        rows.append((name, percent(sum(1 for count in lines if count), len(lines)),
+                     percent(sum(1 for count in arms if count), len(arms))))
+    return sorted(rows, key=lambda row: (min(row[1], row[2]), row[1] + row[2]))
 
 
 def percent(hit, total):
@@ -371,13 +455,22 @@ def merge_and_report(results, build, rtl_f, exclusions, errors):
         line_all, branch_all = totals(tally(parse_dat(build / "coverage_all.dat"), exclusions)[0])
         print(f"with the failing runs too: lines {line_all:.1f}%, branches {branch_all:.1f}%")
 
+    # Cover points: the covergroup bins are judged, the cover properties of
+    # the formal harnesses that some testbenches bind are only shown
     covers = user_points(points)
-    if covers:
-        hit = sum(1 for count in covers.values() if count)
-        print(f"cover points: {hit} of {len(covers)} hit")
-        for label, count in sorted(covers.items()):
-            if not count:
-                print(f"  not hit: {label}")
+    print()
+    for label, count in sorted(covers.items()):
+        print(f"{'cover' if label.startswith('cg_') else 'property'} {label:60} {count:9}")
+    covers = {label: count for label, count in covers.items() if label.startswith("cg_")}
+    missed = sorted(label for label, count in covers.items() if not count)
+    print(f"cover points: {len(covers) - len(missed)} of {len(covers)} covergroup bins hit")
+
+    # Least covered files
+    print()
+    print("ten least covered files (lines, branches):")
+    for name, line_figure, branch_figure in least_covered(files)[:10]:
+        print(f"  {name:44} {line_figure:6.1f}% {branch_figure:6.1f}%")
+    print()
 
     # Verdict
     problems = list(errors)
@@ -386,6 +479,9 @@ def merge_and_report(results, build, rtl_f, exclusions, errors):
     problems += [f"{r['name']}" + ("" if r["status"] == "FAIL" else f" ({r['status']})")
                  for r in results if r["status"] != "PASS" and not r["known"]]
     problems += [f"{name}: no coverage data" for name in missing]
+    if not covers:
+        problems.append("no cover point in the coverage data")
+    problems += [f"cover point without a hit: {label}" for label in missed]
     if line_total < TARGET:
         problems.append(f"line coverage {line_total:.1f}% is below {TARGET:.0f}%")
     if branch_total < TARGET:
@@ -407,89 +503,109 @@ def main():
     parser.add_argument("--rtl-f", default="rtl/omp_tsn_port.f")
     parser.add_argument("--macro-f", default="rtl/macros.f")
     parser.add_argument("--tb-f", default="dv/tb/tb_files.f")
-    parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--timeout", type=int, default=1800, help="seconds per simulation")
+    parser.add_argument("--jobs", type=int, default=cores(), help="parallel jobs, nproc by default")
+    parser.add_argument("--timeout", type=int, default=3600, help="seconds per simulation")
     parser.add_argument("--reuse", action="store_true",
                         help="keep binaries that are newer than their sources")
     parser.add_argument("--tests-only", action="store_true",
-                        help="build without coverage and only judge the runs")
+                        help="only judge the runs, without the coverage figures")
+    parser.add_argument("--random-init", action="store_true",
+                        help="start every flop and memory at a random value instead of zero")
+    parser.add_argument("--only", default="",
+                        help="run only the tests and units whose names match this expression")
     args = parser.parse_args()
-    coverage = not args.tests_only
+    global RANDOM_INIT
+    RANDOM_INIT = args.random_init
     started = time.monotonic()
     build = args.build.resolve()
     build.mkdir(parents=True, exist_ok=True)
+    only = re.compile(args.only) if args.only else None
 
     exclusions, errors = read_exclusions(HERE / "exclusions.tsv")
     for error in errors:
         print(error)
+    known_verilator = read_known_verilator()
 
     # One top-level binary for every test
     rtl = [args.rtl_f, args.macro_f]
     top_binary, top_seconds = compile_testbench("top", "tb_top", rtl + [args.tb_f], build / "top",
-                                                args.jobs, args.reuse, coverage)
+                                                args.jobs, args.reuse, keep_calls=True)
 
-    # Every top-level test from the one binary
-    tests = read_lists(sorted((ROOT / "dv" / "tests").glob("list_*.txt")))
+    # Every top-level test from the one binary, the longest first, and beside
+    # them every unit testbench, built on one job and then run seed by seed
+    tests = read_lists(sorted((ROOT / "dv" / "tests").glob("list_*.txt")), known_verilator)
+    if only:
+        tests = [test for test in tests if only.search(test[0])]
+    tests.sort(key=lambda test: -last_seconds(build / "top" / test[0]))
+    units = sorted(path.name for path in (ROOT / "dv" / "unit").iterdir() if path.is_dir())
+    if only:
+        units = [unit for unit in units if only.search(f"unit {unit}")]
+
+    def unit_runs(unit):
+        binary = compile_testbench(f"unit {unit}", f"tb_{unit}", rtl + [f"dv/unit/{unit}/files.f"],
+                                   build / "unit" / unit, 1, args.reuse)[0]
+        seeds_file = ROOT / "dv" / "unit" / unit / "seeds"
+        seeds = seeds_file.read_text().split() if seeds_file.exists() else ["1"]
+        if not binary:
+            return [dict(name=f"unit {unit} seed {seed}", status="FAIL", cause="build",
+                         seconds=0.0, known="", folder=None) for seed in seeds]
+        return [run_unit(binary, unit, int(seed), build, args.timeout, known_verilator)
+                for seed in seeds]
+
     results = []
     start = time.monotonic()
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        jobs = [pool.submit(run_top, top_binary, test, build, args.timeout)
-                for test in tests if top_binary]
+        # Tests that took over two minutes last time go ahead of the units
+        long_tests = [test for test in tests if last_seconds(build / "top" / test[0]) > 120]
+        top_jobs = [pool.submit(run_top, top_binary, test, build, args.timeout)
+                    for test in long_tests if top_binary]
+        unit_jobs = [pool.submit(unit_runs, unit) for unit in units]
+        top_jobs += [pool.submit(run_top, top_binary, test, build, args.timeout)
+                     for test in tests if top_binary and test not in long_tests]
         results += [dict(name=test[0], status="FAIL", cause="build", seconds=0.0, known=test[3],
                          folder=None) for test in tests if not top_binary]
-        for job in jobs:
+        for job in top_jobs:
             results.append(job.result())
             report_run(results[-1])
-    top_run_seconds = time.monotonic() - start
-
-    # Unit testbenches, two builds at a time on one thread each
-    units = sorted(path.name for path in (ROOT / "dv" / "unit").iterdir() if path.is_dir())
-    start = time.monotonic()
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        unit_binaries = dict(zip(units, pool.map(
-            lambda unit: compile_testbench(f"unit {unit}", f"tb_{unit}",
-                               rtl + [f"dv/unit/{unit}/files.f"], build / "unit" / unit, 1,
-                               args.reuse, coverage)[0], units)))
-    unit_build_seconds = time.monotonic() - start
-
-    start = time.monotonic()
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        jobs = []
-        for unit in units:
-            seeds_file = ROOT / "dv" / "unit" / unit / "seeds"
-            seeds = seeds_file.read_text().split() if seeds_file.exists() else ["1"]
-            for seed in seeds:
-                if unit_binaries[unit]:
-                    jobs.append(pool.submit(run_unit, unit_binaries[unit], unit, int(seed), build,
-                                            args.timeout))
-                else:
-                    results.append(dict(name=f"unit {unit} seed {seed}", status="FAIL",
-                                        cause="build", seconds=0.0, known="", folder=None))
-        for job in jobs:
-            results.append(job.result())
-            report_run(results[-1])
-    unit_run_seconds = time.monotonic() - start
+        for job in unit_jobs:
+            for result in job.result():
+                results.append(result)
+                report_run(result)
+    run_seconds = time.monotonic() - start
 
     report = [f"{r['status']:7} {r['seconds']:8.1f} s  {r['name']}"
               + (f"  ({r['cause']})" if r["cause"] else "")
               + (f"  KNOWN: {r['known']}" if r["known"] and r["status"] != "PASS" else "")
               for r in results]
-    report.append(f"top build {top_seconds:.0f} s, top runs {top_run_seconds:.0f} s,"
-                  f" unit builds {unit_build_seconds:.0f} s, unit runs {unit_run_seconds:.0f} s")
+    timing = (f"{args.jobs} jobs: top build {top_seconds:.0f} s, unit builds and all runs"
+              f" {run_seconds:.0f} s, simulation {sum(r['seconds'] for r in results):.0f} s in all,"
+              f" {CPU_SECONDS[0] / 60:.0f} CPU minutes for builds and runs")
+    report.append(timing)
     (build / "runs.txt").write_text("\n".join(report) + "\n")
+    print(timing)
 
-    if args.tests_only:
-        for r in results:
-            if r["status"] != "PASS":
-                print(f"{'KNOWN' if r['known'] else 'FAIL'} {r['name']} ({r['status']},"
-                      f" {r['folder'] or r['cause']})" + (f": {r['known']}" if r["known"] else ""))
+    for r in results:
+        if r["status"] != "PASS":
+            print(f"{'KNOWN' if r['known'] else 'FAIL'} {r['name']} ({r['status']},"
+                  f" {r['folder'] or r['cause']})" + (f": {r['known']}" if r["known"] else ""))
+    if args.tests_only or only:
         known = sum(1 for r in results if r["status"] != "PASS" and r["known"])
         passed = sum(1 for r in results if r["status"] == "PASS")
         failed = len(results) - passed - known
         print(f"{known} known failures")
         print(f"{passed} passed, {failed} failed in {time.monotonic() - started:.0f} s")
         sys.exit(1 if failed else 0)
-    sys.exit(merge_and_report(results, build, args.rtl_f, exclusions, errors))
+    status = merge_and_report(results, build, args.rtl_f, exclusions, errors)
+    print(f"coverage run took {time.monotonic() - started:.0f} s")
+    sys.exit(status)
+
+
+def last_seconds(folder):
+    """Simulation time of a test's previous run, to start the long ones first."""
+    try:
+        return float((folder / "seconds.txt").read_text())
+    except (OSError, ValueError):
+        return 0.0
 
 
 if __name__ == "__main__":

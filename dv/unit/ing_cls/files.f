@@ -1,1 +1,2 @@
 dv/unit/ing_cls/tb_ing_cls.sv
+dv/tb/omp_cover_cam.sv
