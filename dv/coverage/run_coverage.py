@@ -42,7 +42,8 @@ def verilator_command(top, filelists, obj, jobs, keep_calls):
     # in X assignments, seeded per run.
     command += ["-j", str(jobs), "--build-jobs", str(jobs),
                 "--output-split", "20000", "--output-split-cfuncs", "2000",
-                "-CFLAGS", "-O1", "--x-assign", "unique", "--x-initial", "unique",
+                "-CFLAGS", "-O1" if keep_calls else "-O0",
+                "--x-assign", "unique", "--x-initial", "unique",
                 "--timescale", "1ns/1ps", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                 "--top-module", top, "--prefix", "Vsim", "-Mdir", str(obj), "-o", "sim",
                 str(HERE / "verilator.vlt"), str(HERE / "sim_main.cpp")]

@@ -378,7 +378,8 @@ package omp_rx_ref_pkg;
         return;
       end
 
-      if (smd_start < 0 && frag_count < 0) begin
+      // An unknown frag count byte after an SMD-C is left to the assembly checks
+      if (smd_start < 0 && smd_continue < 0) begin
         count(CntSmdError);
         return;
       end

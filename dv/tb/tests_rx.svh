@@ -477,6 +477,13 @@ function automatic void rx_error_case(input string kind);
       rx_send(rx_express(100));
       rx_send(a[1]);
     end
+    "frag_count_code": begin
+      rx_two_fragments(400, a);
+      a[1].pre[6] = 8'hD5;
+      rx_send(a[0]);
+      rx_send(rx_express(100));
+      rx_send(a[1]);
+    end
     "frame_number": begin
       rx_two_fragments(400, a);
       a[1].pre[5] = SmdC[(omp_rx_ref_pkg::code_index(a[0].pre[6], SmdS)+1)%4];
