@@ -2,10 +2,10 @@
 //
 // Every op (a decision, the repeated check at a good end, a sweeper visit or a
 // software reset) takes the same two-stage pipeline. The read stage picks the
-// function's state out of the flops, with one bypass from the write the
-// compute stage makes in the same cycle, and works out the distance to
-// RecovSeqNum. The compute stage runs the algorithm and writes back, but only
-// for a commit that passes, a sweeper visit or a reset. Ends go ahead of
+// function's state out of the flops and works out the distance to
+// RecovSeqNum. The compute stage takes the state that the op before it wrote
+// instead when both ops name the same function, then runs the algorithm and
+// writes back, but only for a commit that passes, a sweeper visit or a reset. Ends go ahead of
 // requests, which wait a cycle in a small queue, and the sweeper takes the
 // slots left over. The discards a decision counts are held for a cycle and
 // counted only when rsp_count_i comes with the answer, so a frame that its
@@ -89,6 +89,8 @@ module omp_frer_rcv
     logic                    take_no_sequence;
     logic [TickWidth-1:0]    reset_ms;
     logic [SeqWidth-1:0]     distance;
+    logic                    same_func;
+    logic [SeqWidth-1:0]     distance_forward;
   } read_t;
 
   localparam recovery_t RecoveryReset = '{
@@ -107,6 +109,9 @@ module omp_frer_rcv
   recovery_t [       NumFunc-1:0] state_q;
   config_t   [       NumFunc-1:0] config_q;
   read_t                          read_q;
+  logic                           last_write_q;
+  logic                           last_take_seq_q;
+  recovery_t                      last_state_q;
 
   // Register window decode
   logic                           tbl_state_word;
@@ -240,13 +245,22 @@ module omp_frer_rcv
     local_go = tbl_local && (!tbl_reset || (op.valid && op.kind == OpReset));
   end
 
-  // Compute stage
+  // Compute stage. The forward select comes from flops only, so the write of
+  // one op no longer runs through a wide mux into the read of the next.
+  logic                        forward;
+  recovery_t                   compute_in;
+  logic      [   SeqWidth-1:0] compute_distance;
   logic                        compute_pass;
   logic                        compute_write;
   logic                        compute_take_seq;
   recovery_t                   compute_state;
   logic      [NumCounters-1:0] compute_count;
   logic      [  HistWidth-1:0] compute_lost_bits;
+
+  assign forward = read_q.same_func && last_write_q;
+  assign compute_in = forward ? last_state_q : read_q.state;
+  assign compute_distance = (forward && last_take_seq_q) ? read_q.distance_forward
+                                                          : read_q.distance;
 
   omp_frer_vector #(
       .HistWidth   (HistWidth),
@@ -260,11 +274,11 @@ module omp_frer_rcv
       .reset_i           (read_q.op.valid && read_q.op.kind == OpReset),
       .seq_valid_i       (read_q.op.seq_valid),
       .seq_i             (read_q.op.seq),
-      .distance_i        (read_q.distance),
-      .take_any_i        (read_q.state.take_any),
-      .recov_seq_num_i   (read_q.state.recov_seq_num),
-      .history_i         (read_q.state.history),
-      .remaining_i       (read_q.state.remaining),
+      .distance_i        (compute_distance),
+      .take_any_i        (compute_in.take_any),
+      .recov_seq_num_i   (compute_in.recov_seq_num),
+      .history_i         (compute_in.history),
+      .remaining_i       (compute_in.remaining),
       .history_length_i  (read_q.history_length),
       .take_no_sequence_i(read_q.take_no_sequence),
       .reset_ms_i        (read_q.reset_ms),
@@ -279,22 +293,14 @@ module omp_frer_rcv
       .lost_bits_o       (compute_lost_bits)
   );
 
-  // Read stage. The one bypass: the compute stage writes this function now.
-  // Its new RecovSeqNum is either the old one, which the flops still hold,
-  // or its own sequence number, so the distance to that one is worked out
-  // from registered values beside the one through the flops.
-  recovery_t                    read_state;
-  config_t                      read_config;
-  logic                         bypass;
-  logic      [HistLenWidth-1:0] history_length;
-  logic      [    SeqWidth-1:0] distance_flops;
-  logic      [    SeqWidth-1:0] distance_bypass;
+  // Read stage. When the compute stage writes this function now, its new
+  // RecovSeqNum is either the old one, which the flops still hold, or its own
+  // sequence number, so the distance to that one is kept beside the one
+  // through the flops.
+  config_t                    read_config;
+  logic    [HistLenWidth-1:0] history_length;
 
   assign read_config = config_q[op.func];
-  assign bypass = compute_write && read_q.op.func == op.func;
-  assign read_state = bypass ? compute_state : state_q[op.func];
-  assign distance_flops = op.seq - state_q[op.func].recov_seq_num;
-  assign distance_bypass = op.seq - read_q.op.seq;
 
   // HISTORY_LENGTH 0 acts as 1, and above the history width as the width
   always_comb begin
@@ -312,11 +318,26 @@ module omp_frer_rcv
       read_q <= '0;
     end else begin
       read_q.op               <= op;
-      read_q.state            <= read_state;
+      read_q.state            <= state_q[op.func];
       read_q.history_length   <= history_length;
       read_q.take_no_sequence <= read_config.take_no_sequence;
       read_q.reset_ms         <= read_config.reset_ms;
-      read_q.distance         <= (bypass && compute_take_seq) ? distance_bypass : distance_flops;
+      read_q.distance         <= op.seq - state_q[op.func].recov_seq_num;
+      read_q.same_func        <= read_q.op.func == op.func;
+      read_q.distance_forward <= op.seq - read_q.op.seq;
+    end
+  end
+
+  // Write of the op now in the compute stage, for the op behind it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_write_q    <= 1'b0;
+      last_take_seq_q <= 1'b0;
+      last_state_q    <= RecoveryReset;
+    end else begin
+      last_write_q    <= compute_write;
+      last_take_seq_q <= compute_take_seq;
+      last_state_q    <= compute_state;
     end
   end
 
@@ -440,7 +461,7 @@ module omp_frer_rcv
   // verilog_format: off
   logic [SeqWidth-1:0] recov_step;
 
-  assign recov_step = compute_state.recov_seq_num - read_q.state.recov_seq_num;
+  assign recov_step = compute_state.recov_seq_num - compute_in.recov_seq_num;
 
   initial assert (HistWidth >= 1 && HistWidth <= 32);
   initial assert (NumFunc >= 1 && NumFunc <= 2 ** RecovWidth);
@@ -475,7 +496,7 @@ module omp_frer_rcv
       compute_write && compute_state.take_any |-> compute_state.history == '0);
   recovery_never_moves_back_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      compute_write && !read_q.state.take_any && !compute_state.take_any |-> !recov_step[SeqWidth-1]);
+      compute_write && !compute_in.take_any && !compute_state.take_any |-> !recov_step[SeqWidth-1]);
   sweep_rounds_not_lost_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tick |-> rounds_q != '1);
   table_ready_pulse_a :

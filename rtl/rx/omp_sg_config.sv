@@ -89,6 +89,10 @@ module omp_sg_config
   omp_time_t                       ref_q;
   omp_time_t                       cct_q;
   logic signed    [          34:0] early_ns_q;
+  logic           [          31:0] oper_ext_q;
+  logic           [          31:0] cct_ns_q;
+  logic                            add_cycle_q;
+  logic                            add_entry_q;
   logic           [          47:0] early_sec_q;
   omp_time_t                       start_q;
   omp_time_t                       at_q;
@@ -122,16 +126,19 @@ module omp_sg_config
     end
   end
 
-  // Shared adder for the cycle end and entry ends of a restart
+  // Shared adder for the cycle end and entry ends of a restart. The operand
+  // select comes from flops set on entry to StRsCycle and StRsData rather than
+  // from a decode of the state, which sat in front of the adder. The cycle
+  // end needs no time select, because at_q still equals start_q in StRsCycle.
   logic             add_start;
   omp_time_t        add_time;
   logic      [31:0] add_interval;
   logic             add_done;
   omp_time_t        add_result;
 
-  assign add_start = (state_q == StRsCycle) || (state_q == StRsData);
-  assign add_time = (state_q == StRsCycle) ? start_q : at_q;
-  assign add_interval = (state_q == StRsCycle) ? par_q.cycle : ram_rdata_i.interval;
+  assign add_start = add_cycle_q || add_entry_q;
+  assign add_time = at_q;
+  assign add_interval = add_cycle_q ? par_q.cycle : ram_rdata_i.interval;
 
   omp_time_add u_add (
       .clk_i     (clk_i),
@@ -191,6 +198,16 @@ module omp_sg_config
   assign cc_req_o.cycle = par_q.cycle;
   assign cc_req_o.ref_time = clamp_q ? '{sec: early_sec_q, ns: early_ns_q[31:0]} : ref_q;
 
+  // Seconds less one for a borrow. Each bit takes the zero test of the bits
+  // below it on its own, because synthesis made the plain decrement a 48-stage
+  // ripple chain.
+  logic [47:0] early_sec_less;
+
+  assign early_sec_less[0] = !early_sec_q[0];
+  for (genvar b = 1; b < 48; b++) begin : g_sec_less
+    assign early_sec_less[b] = early_sec_q[b] ^ ~|early_sec_q[b-1:0];
+  end
+
   // Commands to the updater, when it has the instance idle
   logic instance_idle;
 
@@ -237,14 +254,19 @@ module omp_sg_config
   // Control
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q   <= StIdle;
-      change_q  <= '0;
-      restart_q <= '0;
-      gate_q    <= '0;
-      index_q   <= '0;
-      bad_q     <= 1'b0;
-      clamp_q   <= 1'b0;
+      state_q     <= StIdle;
+      change_q    <= '0;
+      restart_q   <= '0;
+      gate_q      <= '0;
+      index_q     <= '0;
+      bad_q       <= 1'b0;
+      clamp_q     <= 1'b0;
+      add_cycle_q <= 1'b0;
+      add_entry_q <= 1'b0;
     end else begin
+      add_cycle_q <= 1'b0;
+      add_entry_q <= 1'b0;
+
       case (state_q)
         StIdle: begin
           clamp_q <= 1'b0;
@@ -355,7 +377,8 @@ module omp_sg_config
           if (cc_rsp_i.ready) begin
             index_q <= '0;
             if (!cc_rsp_i.error) begin
-              state_q <= StRsCycle;
+              state_q     <= StRsCycle;
+              add_cycle_q <= 1'b1;
             end else if (restart_q[gate_q] || time_step_i) begin
               state_q <= StIdle;
             end else begin
@@ -373,7 +396,8 @@ module omp_sg_config
         end
         StRsRead: begin
           if (ram_gnt_i) begin
-            state_q <= StRsData;
+            state_q     <= StRsData;
+            add_entry_q <= 1'b1;
           end
         end
         StRsData: begin
@@ -425,8 +449,11 @@ module omp_sg_config
         par_q <= admin_i[change_gate].params;
         sum_q <= '0;
       end
+      // The extension is taken ahead of the calculator's answer. Nothing
+      // changes the operational list between StCfgDrop and StCfgInstall.
       StCfgRead: begin
-        ref_q <= margin_time_i;
+        ref_q      <= margin_time_i;
+        oper_ext_q <= inst_i[gate_q].oper.ext;
       end
       StCfgData: begin
         entry_q  <= ram_rdata_i;
@@ -440,13 +467,13 @@ module omp_sg_config
       StCfgCalc: begin
         cct_q <= cc_rsp_i.cct;
         early_sec_q <= cc_rsp_i.cct.sec;
-        early_ns_q  <= inst_i[gate_q].run ? 35'(cc_rsp_i.cct.ns) - 35'(inst_i[gate_q].oper.ext)
+        early_ns_q  <= inst_i[gate_q].run ? 35'(cc_rsp_i.cct.ns) - 35'(oper_ext_q)
                                           : 35'(cc_rsp_i.cct.ns);
       end
       StCfgEarly, StRsEarly: begin
         if (early_ns_q[34]) begin
           early_ns_q  <= early_ns_q + 35'(Billion);
-          early_sec_q <= early_sec_q - 1'b1;
+          early_sec_q <= early_sec_less;
         end
         limit_sec_gt_q <= ref_q.sec > early_sec_q;
         limit_sec_eq_q <= ref_q.sec == early_sec_q;
@@ -462,6 +489,7 @@ module omp_sg_config
         ref_gt_q <= ref_q.sec > inst_i[gate_q].cct.sec;
         ref_eq_q <= ref_q.sec == inst_i[gate_q].cct.sec;
         ref_ge_q <= ref_q.ns >= inst_i[gate_q].cct.ns;
+        cct_ns_q <= inst_i[gate_q].cct.ns;
       end
 
       // A pending change skips the old cycle starts from CCT less the
@@ -471,7 +499,7 @@ module omp_sg_config
       // less 1 ns, the last time ahead of the window.
       StRsDecide: begin
         early_sec_q <= inst_i[gate_q].cct.sec;
-        early_ns_q  <= 35'(inst_i[gate_q].cct.ns) + ~35'(par_q.ext);
+        early_ns_q  <= 35'(cct_ns_q) + ~35'(par_q.ext);
       end
       StRsSwap: begin
         par_q <= inst_i[gate_q].oper;
@@ -532,6 +560,20 @@ module omp_sg_config
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == StRsCalc && cc_rsp_i.ready && cc_rsp_i.error
       |=> state_q == StRsStop || restart_q[gate_q] || !admin_i[gate_q].enable);
+  add_select_in_step_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      add_cycle_q == (state_q == StRsCycle) && add_entry_q == (state_q == StRsData));
+  cycle_start_in_at_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) add_cycle_q |-> at_q == start_q);
+  oper_ext_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == StCfgCalc |-> oper_ext_q == inst_i[gate_q].oper.ext);
+  sec_less_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q inside {StCfgEarly, StRsEarly} |-> early_sec_less == early_sec_q - 1'b1);
+  cct_ns_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == StRsDecide |-> cct_ns_q == inst_i[gate_q].cct.ns);
   copy_bounded_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ram_req_o && ram_we_o |-> index_q < SgLenWidth'(MaxLen));

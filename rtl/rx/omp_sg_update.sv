@@ -105,6 +105,9 @@ module omp_sg_update
   omp_sg_entry_t                    s2_entry_q;
   logic          [SgIndexWidth-1:0] s2_index_q;
   omp_sg_ev_e                       s2_ev_q;
+  omp_time_t                        s2_cycle_start_q;
+  logic          [            31:0] s2_cycle_q;
+  omp_time_t                        s2_new_cycle_q;
   logic s2_due_gt_q, s2_due_eq_q, s2_due_ge_q;
   logic s2_cut_gt_q, s2_cut_eq_q, s2_cut_ge_q;
 
@@ -132,6 +135,21 @@ module omp_sg_update
     end
   end
 
+  // Cycle adder operands, a stage early. The instance is busy from the visit
+  // on, so no command can change them before the act stage, and a change that
+  // a disable drops in between never launches. The cycle start that the act
+  // writes back has a flop of its own, to keep the 16 write ports off the
+  // adder's input.
+  always_ff @(posedge clk_i) begin
+    if (s1_valid_q) begin
+      s2_cycle_start_q <= (s1_ev_q == EvEntry) ? cycle_q[s1_gate_q] : s1_time_q;
+      s2_cycle_q <= (s1_ev_q == EvChange) ? pend_par_q[s1_gate_q].cycle : oper_q[s1_gate_q].cycle;
+      if (s1_ev_q != EvEntry) begin
+        s2_new_cycle_q <= s1_time_q;
+      end
+    end
+  end
+
   // Act: fetch the change, or apply the event
   logic      [ GateWidth-1:0] act_gate;
   logic                       due;
@@ -144,7 +162,6 @@ module omp_sg_update
   logic                       launch;
   logic                       advance;
   logic      [SgLenWidth-1:0] act_len;
-  logic      [          31:0] act_cycle;
   logic                       act_sel;
   omp_time_t                  act_cycle_start;
 
@@ -157,12 +174,11 @@ module omp_sg_update
   assign apply = s2_valid_q && !fetch && (change_ready || nxt_valid_q[act_gate]) && due;
   assign apply_change = apply && change_ready;
   assign act_len = apply_change ? pend_par_q[act_gate].len : oper_q[act_gate].len;
-  assign act_cycle = apply_change ? pend_par_q[act_gate].cycle : oper_q[act_gate].cycle;
   assign act_sel = apply_change ? !sel_q[act_gate] : sel_q[act_gate];
   assign list_goes_on = !apply_change || (pend_par_q[act_gate].len != '0);
   assign advance = apply && list_goes_on;
   assign launch = fetch || advance;
-  assign act_cycle_start = (s2_ev_q == EvEntry) ? cycle_q[act_gate] : s2_time_q;
+  assign act_cycle_start = s2_cycle_start_q;
 
   // Following event: entry end and cycle end, three stages
   logic                         add_valid;
@@ -191,7 +207,7 @@ module omp_sg_update
       .rst_ni    (rst_ni),
       .valid_i   (advance),
       .time_i    (act_cycle_start),
-      .interval_i(act_cycle),
+      .interval_i(s2_cycle_q),
       .valid_o   (cycle_add_valid),
       .time_o    (cycle_end)
   );
@@ -389,7 +405,9 @@ module omp_sg_update
                                                                           : admin_i[act_gate].gate;
       cur_q[act_gate] <= s2_entry_q.gate;
       eff_q[act_gate] <= s2_time_q;
-      cycle_q[act_gate] <= act_cycle_start;
+      if (s2_ev_q != EvEntry) begin
+        cycle_q[act_gate] <= s2_new_cycle_q;
+      end
     end
 
     if (s7_valid_q && s7_fetch_q) begin
@@ -468,6 +486,16 @@ module omp_sg_update
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cmd_i.op == CmdDrop && run_q[cmd_i.gate] && oper_q[cmd_i.gate].len != '0
       |-> nxt_valid_q[cmd_i.gate]);
+  cycle_start_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      apply |-> s2_cycle_start_q == ((s2_ev_q == EvEntry) ? cycle_q[act_gate] : s2_time_q));
+  new_cycle_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      apply && s2_ev_q != EvEntry |-> s2_new_cycle_q == s2_time_q);
+  cycle_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      advance
+      |-> s2_cycle_q == (apply_change ? pend_par_q[act_gate].cycle : oper_q[act_gate].cycle));
   // verilog_format: on
 `endif
 

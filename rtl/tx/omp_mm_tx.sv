@@ -188,8 +188,9 @@ module omp_mm_tx
   logic [NumMacs-1:0][ByteCountWidth-1:0] mac_sent;
   logic [NumMacs-1:0]                     mac_short;
   logic [NumMacs-1:0]                     mac_pad_done;
-  logic [NumMacs-1:0][              31:0] mac_crc_data;
   logic [NumMacs-1:0][               2:0] mac_crc_bytes;
+  logic [NumMacs-1:0][              31:0] mac_crc_data_next;
+  logic [NumMacs-1:0][              31:0] mac_crc_pad_next;
   logic [NumMacs-1:0][              31:0] mac_crc_next;
 
   always_comb begin
@@ -221,16 +222,25 @@ module omp_mm_tx
     assign mac_pad_done[mac] = mac_sent[mac] == ByteCountWidth'(PadLastOffset);
     assign mac_short[mac] = mac_sent[mac] < ByteCountWidth'(PadLastOffset) ||
         (mac_pad_done[mac] && last_bytes != 3'd4);
-    assign mac_crc_data[mac] = (phase_q == PhPad) ? '0 : mac_masked[mac];
-    assign mac_crc_bytes[mac] = (phase_q != PhPad && mac_last[mac] && !mac_short[mac]) ?
-        last_bytes : 3'd4;
+    assign mac_crc_bytes[mac] = (mac_last[mac] && !mac_short[mac]) ? last_bytes : 3'd4;
 
+    // Data and pad steps are both computed and the phase picks one after the
+    // XOR tree, to keep the phase register out of the tree's path
     omp_crc32 u_crc (
         .crc_i  (mac_crc[mac]),
-        .data_i (mac_crc_data[mac]),
+        .data_i (mac_masked[mac]),
         .bytes_i(mac_crc_bytes[mac]),
-        .crc_o  (mac_crc_next[mac])
+        .crc_o  (mac_crc_data_next[mac])
     );
+
+    omp_crc32 u_crc_pad (
+        .crc_i  (mac_crc[mac]),
+        .data_i ('0),
+        .bytes_i(3'd4),
+        .crc_o  (mac_crc_pad_next[mac])
+    );
+
+    assign mac_crc_next[mac] = (phase_q == PhPad) ? mac_crc_pad_next[mac] : mac_crc_data_next[mac];
   end
 
   // Source in the data phase
