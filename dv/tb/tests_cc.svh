@@ -208,6 +208,28 @@ function automatic void cc_list_open_high(output gcl_entry_t main_list[$],
   cycle_ns = 31_250;
 endfunction
 
+// The same with most of the cycle in sub-list passes and a call as the
+// last main entry. A step to 20 us into the cycle lands in the passes of
+// sub-list 5.
+function automatic void cc_list_open_high_hier(output gcl_entry_t main_list[$],
+                                               output gcl_entry_t subs[16][$],
+                                               output longint unsigned cycle_ns);
+  for (int k = 0; k < 16; k++) subs[k].delete();
+  subs[0] = '{
+      omp_ref_pkg::set_gates(8'hC1, 1500),
+      omp_ref_pkg::set_gates(8'hD2, 1000),
+      omp_ref_pkg::set_gates(8'hE4, 2000)
+  };
+  subs[5] = '{omp_ref_pkg::set_gates(8'hC8, 1000), omp_ref_pkg::set_gates(8'hF0, 1500)};
+  main_list = '{
+      omp_ref_pkg::set_gates(8'hCF, 4000),
+      omp_ref_pkg::call_sub(0, 3),
+      omp_ref_pkg::set_gates(8'hF0, 1250),
+      omp_ref_pkg::call_sub(5, 5)
+  };
+  cycle_ns = 31_250;
+endfunction
+
 // Frames of classes 6 and 7 queued across a step
 task automatic cc_send_high(input int unsigned len, ref tb_frame frames[$]);
   tb_frame first;
@@ -519,6 +541,7 @@ task automatic cc_test_step_base();
   longint unsigned cycle_ns;
   longint cct;
   longint base_ns;
+  longint forward_ns;
   longint from_ns;
   longint value_ns;
   logic [31:0] status;
@@ -527,8 +550,14 @@ task automatic cc_test_step_base();
   base_ns = 64'd1000 * NsPerSecond;
   set_time(base_ns - 45_000);
   gcl_setup(gcl_speed, 0, 8'hFF);
-  cc_list_open_high(main_list, cycle_ns);
   gcl_empty_subs(subs);
+  if ($test$plusargs("HIER")) begin
+    cc_list_open_high_hier(main_list, subs, cycle_ns);
+    forward_ns = 20_000;
+  end else begin
+    cc_list_open_high(main_list, cycle_ns);
+    forward_ns = 0;
+  end
   gcl_load(main_list, subs, cycle_ns, 0);
   from_ns = now_ns();
   gcl_recording = 1'b1;
@@ -540,7 +569,7 @@ task automatic cc_test_step_base();
 
   // Forward to 1000.5 s
   cc_send_high(1000, frames);
-  cc_step(base_ns + NsPerSecond / 2 - now_ns(), CcStepRestart, $sformatf(
+  cc_step(base_ns + NsPerSecond / 2 + forward_ns - now_ns(), CcStepRestart, $sformatf(
           "step_forward_%s", gcl_speed_text(gcl_speed)), from_ns);
   gcl_wait_until(from_ns + 3 * longint'(cycle_ns));
   gcl_recording = 1'b0;
@@ -1226,6 +1255,103 @@ task automatic cc_test_copy_write();
   gcl_check_timing($sformatf("cc_copy_write_%s", gcl_speed_text(gcl_speed)), from_ns, now_ns());
 endtask
 
+// A read of the admin bank made right after the ConfigChange request, while
+// the engine checks a long list. It must wait and then answer with the word
+// written, and must leave the change pending.
+task automatic cc_test_check_read();
+  gcl_entry_t list_a[$];
+  gcl_entry_t list_b[$];
+  gcl_entry_t subs[16][$];
+  logic [15:0] addrs[$];
+  logic [31:0] values[$];
+  logic [31:0] word;
+  logic [31:0] rdata;
+  logic [31:0] status;
+  logic slverr;
+  longint unsigned cycle_a;
+  longint cct;
+  longint cct_read;
+  longint cct_early;
+  longint cct_late;
+  longint base_ns;
+  longint from_ns;
+  longint request_early;
+  longint request_late;
+  int unsigned start_cycle;
+  int unsigned idle_cycles;
+  int unsigned check_cycles;
+  longint unsigned seconds;
+  bit pending;
+
+  gcl_setup(gcl_speed, 0, 8'hFF);
+  gcl_empty_subs(subs);
+  gcl_list_flat(list_a, cycle_a);
+  from_ns = now_ns();
+  gcl_recording = 1'b1;
+  cc_start(list_a, cycle_a, 0, cct);
+  gcl_wait_until(cct + 2 * longint'(cycle_a));
+
+  // Long list, so that the check outlasts the request
+  for (int i = 0; i < 120; i++) list_b.push_back(omp_ref_pkg::set_gates(8'(i * 29 + 3), 100));
+  gcl_load(list_b, subs, 12_000, 0);
+  omp_ref_pkg::gcl_apb_writes(list_b, subs, 0, 12_000, 0, addrs, values);
+  word = 'x;
+  foreach (addrs[i]) if (addrs[i] == RegAdminList) word = values[i];
+
+  start_cycle = cycle;
+  apb_read(RegAdminList, rdata, slverr);
+  idle_cycles = cycle - start_cycle;
+  if (slverr || rdata !== word)
+    tb_fail($sformatf("admin entry 0 reads 0x%08h (PSLVERR %0b) before the change, expected 0x%08h",
+                      rdata, slverr, word));
+
+  // Request, then read at once
+  base_ns = gcl_align(now_ns() + 60_000, 1000) + 300;
+  seconds = longint'(base_ns) / NsPerSecond;
+  apb_write(RegAdminBaseNs, 32'(base_ns % NsPerSecond));
+  apb_write(RegAdminBaseSecLo, seconds[31:0]);
+  apb_write(RegAdminBaseSecHi, {16'd0, seconds[47:32]});
+  gcl_ref.set_list(list_b, subs, base_ns, 12_000, 0);
+  request_early = now_ns();
+  apb_write(RegGclConfigChange, 32'd1);
+  request_late = now_ns();
+  start_cycle = cycle;
+  apb_read(RegAdminList, rdata, slverr);
+  check_cycles = cycle - start_cycle;
+  $display("gcl: admin read took %0d cycles idle and %0d cycles during the check", idle_cycles,
+           check_cycles);
+  if (slverr) tb_fail("an admin bank read during the check answered PSLVERR");
+  if (rdata !== word)
+    tb_fail($sformatf("admin entry 0 reads 0x%08h during the check, expected 0x%08h", rdata, word));
+  if (check_cycles <= idle_cycles)
+    tb_fail("the admin read did not wait, so it never met the check (case not exercised)");
+
+  // The change goes ahead as if the read had not been made
+  pending = 1'b0;
+  for (int i = 0; i < 3000 && !pending; i++) begin
+    reg_read(RegGclStatus, status);
+    pending = status[0];
+  end
+  if (!pending) begin
+    tb_fail("CONFIG_PENDING never set after a read during the check");
+    return;
+  end
+  wait_cycles(300);
+  gcl_read_time(RegCctNs, cct_read);
+  void'(omp_ref_pkg::cct_compute(base_ns, 12_000, request_early + ConfigChangeMarginNs, cct_early));
+  void'(omp_ref_pkg::cct_compute(base_ns, 12_000, request_late + ConfigChangeMarginNs, cct_late));
+  if (cct_read == cct_late) begin
+    cct = gcl_ref.config_change(request_late);
+  end else begin
+    if (cct_read != cct_early)
+      tb_fail($sformatf("CCT reads %0d, expected %0d or %0d", cct_read, cct_early, cct_late));
+    cct = gcl_ref.config_change(request_early);
+  end
+  gcl_wait_until(cct + 2 * 12_000);
+  gcl_recording = 1'b0;
+  gcl_check_timing($sformatf("cc_check_read_%s", gcl_speed_text(gcl_speed)), from_ns, now_ns());
+endtask
+
 task automatic run_cc_test(input string name, output bit found);
   found = 1'b1;
   gcl_speed = gcl_speed_of(name);
@@ -1240,6 +1366,7 @@ task automatic run_cc_test(input string name, output bit found);
     "gcl_cc_extend_cut": cc_test_extend_cut();
     "gcl_cc_far": cc_test_far();
     "gcl_step_base": cc_test_step_base();
+    "gcl_step_base_hier": cc_test_step_base();
     "gcl_step_pending": cc_test_step_pending();
     "gcl_step_small": cc_test_step_small();
     "gcl_step_extend": cc_test_step_extend();
@@ -1253,6 +1380,7 @@ task automatic run_cc_test(input string name, output bit found);
     "gcl_cc_withdraw_ext": cc_test_withdraw(1'b1);
     "gcl_cc_withdraw_first": cc_test_withdraw_first();
     "gcl_cc_copy_write": cc_test_copy_write();
+    "gcl_cc_check_read": cc_test_check_read();
     default: found = 1'b0;
   endcase
 endtask

@@ -563,6 +563,14 @@ task automatic gcl_test_timing(input string kind);
       gcl_list_flat(second_main, second_cycle_ns);
       second_cycle_ns = 2000;
     end
+    "hier_tail": begin
+      cycle_ns = 3500;
+      gcl_list_hier(main_list, subs);
+      void'(main_list.pop_back());
+      second_cycle_ns = 3000;
+      gcl_list_hier(second_main, second_subs);
+      void'(second_main.pop_back());
+    end
     "mill": begin
       gcl_list_mill(main_list, cycle_ns);
       gcl_list_flat(second_main, second_cycle_ns);
@@ -1865,6 +1873,7 @@ task automatic run_gcl_test(input string name, output bit found);
     "gcl_timing_flat": gcl_test_timing("flat");
     "gcl_timing_hier": gcl_test_timing("hier");
     "gcl_timing_hier_cut": gcl_test_timing("hier_cut");
+    "gcl_timing_hier_tail": gcl_test_timing("hier_tail");
     "gcl_timing_mill": gcl_test_timing("mill");
     "gcl_walker_rate": gcl_test_walker();
     "gcl_refusals": gcl_test_refusals();

@@ -1369,11 +1369,86 @@ task automatic test_regs_random_traffic();
   regs_summary();
 endtask
 
+// Stream filter and recovery counters read back to back while a stream of
+// short frames updates them. Counts only rise, and none may pass the model's
+// count once the traffic has ended.
+task automatic test_regs_counters_traffic();
+  int unsigned handles[$];
+  int unsigned funcs[$];
+  byte unsigned data[$];
+  int unsigned frames;
+  logic [31:0] stream_reads[omp_cls_ref_pkg::NumStreamCounters][$];
+  logic [31:0] rcv_reads[omp_cls_ref_pkg::NumRcvCounters][$];
+  bit rx_done;
+
+  frames = tx_plusarg("FRAMES_N", 600);
+  watchdog_cycles = cycle + frames * 100 + 400_000;
+  cls_setup(Speed10G);
+  cls_cam(50, ClsDaB, 1'b0, 0);
+  cls_filter(50, 0, 1'b0, -1, 20);
+  cls_recovery(20, 32);
+  handles = '{50};
+  funcs = '{20};
+
+  rx_done = 1'b0;
+  fork
+    begin
+      for (int unsigned n = 0; n < frames; n++) begin
+        cls_frame_bytes(ClsDaB, -1, 0, n % 65536, 60, data);
+        void'(cls_express(data));
+        if (n % 5 == 4) void'(cls_express(data));
+        while (u_rx_source.queue.size() > 4) @(posedge clk);
+      end
+      rx_done = 1'b1;
+    end
+    begin
+      logic [31:0] value;
+      while (!rx_done || u_rx_source.busy()) begin
+        for (int unsigned c = 0; c < omp_cls_ref_pkg::NumStreamCounters; c++) begin
+          reg_read(omp_cls_ref_pkg::stream_counter_addr(50, c), value);
+          stream_reads[c].push_back(value);
+        end
+        for (int unsigned c = 0; c < omp_cls_ref_pkg::NumRcvCounters; c++) begin
+          reg_read(omp_cls_ref_pkg::rcv_counter_addr(20, c), value);
+          rcv_reads[c].push_back(value);
+        end
+      end
+    end
+  join
+  cls_finish(handles, funcs);
+
+  // Reads during the traffic
+  for (int unsigned c = 0; c < omp_cls_ref_pkg::NumStreamCounters; c++) begin
+    foreach (stream_reads[c][i]) begin
+      if ((i > 0 && stream_reads[c][i] < stream_reads[c][i-1]) ||
+          stream_reads[c][i] > cls_ref.stream_count_max[50][c])
+        regs_fail("Counters: a count only rises and never passes the frames counted", $sformatf(
+                  "%s[50] read %0d as %0d after %0d, final count at most %0d",
+                  omp_cls_ref_pkg::stream_counter_name(c), i, stream_reads[c][i],
+                  i > 0 ? stream_reads[c][i-1] : 0, cls_ref.stream_count_max[50][c]));
+    end
+  end
+  for (int unsigned c = 0; c < omp_cls_ref_pkg::NumRcvCounters; c++) begin
+    foreach (rcv_reads[c][i]) begin
+      if ((i > 0 && rcv_reads[c][i] < rcv_reads[c][i-1]) ||
+          rcv_reads[c][i] > cls_ref.frer[20].count[c])
+        regs_fail("Counters: a count only rises and never passes the frames counted", $sformatf(
+                  "%s[20] read %0d as %0d after %0d, final count %0d",
+                  omp_cls_ref_pkg::rcv_counter_name(c), i, rcv_reads[c][i],
+                  i > 0 ? rcv_reads[c][i-1] : 0, cls_ref.frer[20].count[c]));
+    end
+  end
+  $display("counters: %0d rounds of reads during %0d frames", rcv_reads[0].size(), frames);
+  if (rcv_reads[0].size() < 10) tb_fail("fewer than 10 rounds of counter reads during the traffic");
+  regs_summary();
+endtask
+
 task automatic run_regs_test(input string name, output bit found);
   found = 1'b1;
   if (name == "regs_reset_values") test_regs_reset_values();
   else if (name == "regs_read_write") test_regs_read_write();
   else if (name == "regs_first_cycle") test_regs_first_cycle();
+  else if (name == "regs_counters_traffic") test_regs_counters_traffic();
   else if (name.substr(0, 18) == "regs_random_traffic") test_regs_random_traffic();
   else found = 1'b0;
 endtask
