@@ -463,6 +463,115 @@ frame on purpose to check the overrun event. ``unit-tx_sel`` has no MAC merge
 and no wire, so neither transmit property applies there, and selection's own
 assertions run instead.
 
+Coverage
+--------
+
+``make coverage`` runs every top-level test and every unit seed under
+Verilator and merges their counters. Each testbench is built once with line,
+branch and user coverage, and every test runs from that build with its own
+plusargs and seed, so the run is also the Verilator half of the suite: a test
+that fails there fails the target. ``make test-verilator`` runs the same
+builds and judges the tests only.
+
+Three figures are checked, over the design files of ``rtl/`` (the macro
+models in ``rtl/macros`` and everything under ``dv/`` are left out):
+
+* line coverage of at least 90%;
+* branch coverage of at least 90%, where every arm of an ``if``, ``case`` and
+  ``?:`` counts;
+* a hit on every cover point of ``dv/tb/omp_cover.sv``.
+
+The target prints both figures, the ten least covered files and the hits of
+every cover point, and fails when a figure is short, a cover point has no
+hit, or a run fails. The per-file table is ``build/cov/summary.txt`` and the
+lines and arms never reached are listed in ``build/cov/unreached.txt``.
+Exclusions stand in ``dv/coverage/exclusions.tsv``, one line each with the
+file, the lines, the kind and the reason. An exclusion that matches no point
+fails the target, so the table cannot go stale.
+
+The cover points are covergroups bound into ``tb_top``. Each group samples
+only on its own event, with the values passed to ``sample()``, because
+Verilator ignores ``iff`` in a cross. Verilator 5.052 also returns 0 from
+``get_coverage()``, so the script counts the bins in the coverage data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Sampled at
+     - Bins
+   * - ``cg_speed_kind``
+     - start of every transmitted mPacket
+     - each speed with express, preemptable with SFD, first fragment,
+       continuation, verify and respond
+   * - ``cg_preempt_cut``
+     - every preemption cut
+     - addFragSize 0 to 3, each at the first legal boundary, at a later one
+       and at the last legal byte (60 bytes left)
+   * - ``cg_rx_error``
+     - every receive error event
+     - FCS, mCRC, SMD, short, oversize, code, preamble, and the assembly
+       errors by cause (repeated SMD-S, orphan, frame number, frag count,
+       unknown frag count byte)
+   * - ``cg_gcl_depth``, ``cg_gcl_repeat``, ``cg_gcl_pass``
+     - every entry the walker fetches, and every fast-forward
+     - main and sub-list entries, restarts landing in either, repeat 1,
+       2 to 254 and 255, the next pass, the last pass and the last pass at
+       the end of the list
+   * - ``cg_cc_base``, ``cg_cc_switch``, ``cg_restart_pending``
+     - config change steps of the gate list engine
+     - base in the future and in the past, the walker's switch with no list
+       running, at CCT, at an extension-covered cycle start at the head or
+       in the queue, and a time step with a change pending that starts the
+       new list at once or restarts the old one
+   * - ``cg_time_step``
+     - every PTP sample that is not 1 or 2 ns after the previous one
+     - forward and backward, below the threshold and above it
+   * - ``cg_recovery``
+     - every operation of the recovery pipeline
+     - TakeAny, in order, ahead with a gap, late and not seen, duplicate,
+       rogue, tagless pass and discard, commit and refused commit, timeout
+       reset, software reset, and a pass across the sequence wrap while the
+       reset timer runs
+   * - ``cg_gate_lookup``, ``cg_gate_change``
+     - every stream gate lookup, and every change of an instance's state
+     - admin, current or previous state, each open and closed; opened,
+       closed, IPV changed, IPV to and from none
+   * - ``cg_cam``
+     - every CAM result
+     - hit and miss for an express or preemptable header alone, an express
+       header that wins the arbiter and a preemptable header held behind it
+   * - ``cg_busy_table``
+     - every cycle of a table access
+     - a gate list access refused, held by a pending change, behind a
+       walker read, during the check and during the copy-back; a stream
+       gate list access behind the updater; a counter read behind a
+       counter write-back in the filters and in recovery
+
+Verilator builds
+~~~~~~~~~~~~~~~~
+
+The top-level testbench keeps its tasks and functions as calls
+(``-fno-inline-funcs``). Inlined, the tests became one coroutine of about
+600,000 lines, which took most of the Verilator run in the gate optimizer
+and then a 45 MB C++ file to compile, over an hour in all. The unit
+testbenches inline as usual, because two of them write into the design from
+a task, which Verilator cannot do from a call. The C++ is split into files of
+about 20,000 statements and compiled in parallel, with as many jobs as the
+machine has cores, at ``-O1`` for the top-level testbench and without
+optimization for the unit testbenches, whose runs are short and whose
+inlined builds took up to 17 CPU minutes at ``-O1`` (``unit-tx_sel``, 2.4 at
+``-O0``). Flops and memories start at zero
+(``+verilator+rand+reset+0``). The build keeps ``--x-initial unique``, so
+``--random-init`` of the script starts them at random values instead, seeded
+by the test's seed.
+
+A run that fails under Verilator alone is listed with its cause in
+``dv/coverage/known_verilator.tsv`` (a top-level test's name, or ``unit
+NAME seed N``). It still runs and is reported, but does not fail the target.
+The file is empty: every top-level test and unit seed passes under both
+simulators.
+
 Mutants
 -------
 
@@ -471,6 +580,9 @@ Mutants
 each. ``make mutants-ci`` applies each to a copy of the RTL and runs that test.
 A survivor needs a new test or an equivalence proof (``make mutants-equiv``,
 from the reset state). Mutant M05 left the table because its line is gone.
+Rows follow their lines when edits move them. M16's line was rewrapped when
+selection took its sizes from the configuration struct, and the row now
+names the rewrapped line with the same fault.
 
 Receive classifier and FRER tests
 ---------------------------------
