@@ -13,7 +13,7 @@ ASAP7      = $(FLOW_HOME)/platforms/asap7
 # Included ahead of the Makefile's rules, so hand the default goal back
 synth_saved_goal := $(.DEFAULT_GOAL)
 
-.PHONY: synth pnr gls reset-x equiv
+.PHONY: synth pnr gls reset-x equiv equiv-units
 synth: synth-$(SYNTH_TOP)
 
 synth_run = mkdir -p $(SYN_BUILD)/$(1) && \
@@ -108,6 +108,9 @@ EQ_STAGES  = $(SYN_BUILD)/$(PNR_TOP)/stages
 EQ_MACROS  = $(foreach model,$(shell cat $(MACRO_F)),$(ASAP7)/lib/NLDM/$(basename $(notdir $(model))).lib)
 EQ_CELLS   = $(foreach kind,AO INVBUF OA SEQ SIMPLE,$(wildcard $(ASAP7)/lib/NLDM/asap7sc7p5t_$(kind)_RVT_SS_nldm_*.lib*))
 EQ_RTL     = $(shell cat $(RTL_F))
+EQ_CLOCK  ?= clk
+EQ_RESET  ?= rst_n
+EQ_WALL_S ?= 1500
 
 equiv:
 	test -f $(EQ_NETLIST) && test -d $(EQ_STAGES)
@@ -124,11 +127,29 @@ equiv:
 	  if grep -q -E "^(x|undriven|full_case|parallel_case)\b" in/findings.txt; then golden_x=dont_care; fi && \
 	  libs=$$(ls in/lib/*.lib | sed "s/.*/'&'/" | paste -s -d, -) && \
 	  sed -e "s/@TOP@/$(PNR_TOP)/g" -e "s/@GOLDEN_X@/$$golden_x/" -e "s|@LIBS@|$$libs|" \
+	    -e "s/@CLOCK@/$(EQ_CLOCK)/" -e "s/@RESET@/$(EQ_RESET)/" -e "s/@WALL_S@/$(EQ_WALL_S)/" \
 	    $(abspath tools/equiv.yaml) > job.yaml && \
 	  echo "golden_x: $$golden_x ($$(grep -c . in/findings.txt) findings in in/findings.txt)"
 	cd $(EQ_WORK) && start=$$(date +%s) && \
 	  { eqcheck --config job.yaml > eqcheck.out 2>&1; echo $$? > exit_code; } ; \
-	  echo "exit $$(cat exit_code) after $$(( $$(date +%s) - start )) s" | tee result.txt; \
+	  echo "$(PNR_TOP): exit $$(cat exit_code) after $$(( $$(date +%s) - start )) s" | tee result.txt; \
 	  tail -n 5 eqcheck.out; test "$$(cat exit_code)" = 0
+
+# Unit by unit: each unit of the port is synthesized alone with its own
+# stages and proved against its RTL (make -k -j3 equiv-units). This is weaker
+# than a proof of the port's netlist, because neither the port's wiring nor
+# the netlist that goes to layout is checked.
+EQ_UNITS = omp_rst_sync omp_regs omp_gcl_engine omp_cfg_change omp_frer_gen omp_eq_mgr \
+  omp_tx_sel omp_mm_tx omp_mm_rx omp_ing_parse omp_ing_cls omp_ing_buf
+
+equiv-units: $(addprefix equiv-unit-,$(EQ_UNITS))
+
+# A unit alone sees the port's input and output budgets at its inner ports,
+# so its timing check may fail. Its netlist is proved all the same.
+equiv-unit-%: | $(BUILD)
+	rm -rf $(SYN_BUILD)/$*
+	$(call synth_run,$*) || echo "$*: synthesis checks failed, see $(SYN_BUILD)/$*/synth.log"
+	$(MAKE) --no-print-directory equiv PNR_TOP=$* EQ_NETLIST=$(SYN_BUILD)/$*/$*.v \
+	  EQ_CLOCK=clk_i EQ_RESET=rst_ni
 
 .DEFAULT_GOAL := $(synth_saved_goal)
