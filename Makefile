@@ -1,6 +1,7 @@
 # Omphacite-TSN build and test targets
 #
-# CI runs `make ci`. make model, synth and pnr run outside CI.
+# CI runs `make ci`. make model, synth, pnr, gls, reset-x and equiv run
+# outside CI.
 
 BUILD   ?= build
 PYTHON  ?= python3

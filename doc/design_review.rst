@@ -295,3 +295,47 @@ in ``dv/tests``. All run under ``make test``.
        further step while the error is in flight), with assertions in the
        control and the engine. No top-level test, because the top-level
        testbench's 64-bit nanosecond time cannot reach 2^64 ns from a base
+   * - The transmit proofs were bounded at depths 28 and 40, below the 50
+       and 90 cycles at which a violation could first appear, and the
+       reassembly proof timed out, so none of them showed anything
+     - serious
+     - The proofs run at small sizes through two new fields of the
+       configuration struct (minimum frame and fragment step) and their
+       harnesses, each bounded past the step at which its own cover first
+       reaches a violating scenario's antecedent. The recovery proof is
+       unbounded by k-induction. Each proof must fail on its planted bug
+     - ``make formal``
+   * - The top-level testbench took over an hour to build under Verilator,
+       because every test was inlined into one coroutine
+     - moderate
+     - The top-level build keeps tasks as calls, the C++ is split and
+       compiled in parallel, and one build serves every test
+     - ``make coverage``
+   * - No single test sent frames both ways with the gate list, preemption and
+       the classifier on, so the gate-level run could not show the whole port
+     - moderate
+     - A whole-port test with every feature on that reads nothing inside the
+       design
+     - ``sys_all_10g``, ``sys_all_1g``, ``make gls``
+   * - The receive model counted an unknown frag count byte after an SMD-C as
+       an SMD error and left the frame open, where the specification makes
+       it an assembly error that discards the open frame
+     - minor (testbench)
+     - The model leaves that byte to the assembly checks
+     - ``rx_err_frag_count_code``
+   * - Synthesis met the clock by +0.9 ps, with a 16:1 instance mux, a state
+       decode and a pad mux in front of adders and a CRC tree
+     - serious
+     - Registered heads on the FIFOs in front of adders and the CRC, open
+       times cleared in the scheduler's output register, operands and
+       selects captured a state early in the stream gates, the pad CRC chosen
+       after the XOR tree, recovery forwarding selected from flops. No
+       latency changed
+     - ``make synth`` (+69.0 ps), every latency test of ``make test``
+   * - Fourteen RAM columns no longer fit along one edge of the core, and the
+       first full layout left 15 router violations at the event queue's
+       register files
+     - moderate
+     - Columns in two bands along the bottom and top edges, ports on the side
+       edges, a second detailed route. 4 violations remain
+     - ``make pnr`` (listed in the README's known issues)

@@ -404,8 +404,8 @@ decision after a wrap, and after a timeout, both first at step 10. The same
 property runs as concurrent SVA in ``unit-frer_rcv`` and, bound into every
 recovery instance, in every top-level test.
 
-The planted bug P4 removes the read stage's bypass of the compute stage's
-write. The proof then fails in its base case at step 9, where a second copy
+The planted bug P4 removes the compute stage's forwarding of the write it
+made in the cycle before for the same function. The proof then fails in its base case at step 9, where a second copy
 ends right behind the first on the other MAC and is delivered again.
 
 Planted bugs
@@ -439,8 +439,8 @@ to the product, and requires the named proof to fail.
      - fails at step 34 (``express_wait_a``), 241 s
    * - P4
      - ``frer:prove``
-     - The read stage's bypass of the compute stage's write removed in
-       ``omp_frer_rcv``
+     - The compute stage's forwarding of its own write of the cycle before
+       removed in ``omp_frer_rcv``
      - fails at step 9 (``no_repeat_in_window_a``), 11 s
 
 The run of the table took 12.1 minutes of wall time and 27.6 core-minutes
@@ -735,3 +735,65 @@ file list gives the same frames, counters and times as the netlist.
      - 335 us
      - 15 to 19 s
      - 271 s
+
+Gate level, equivalence and layout
+----------------------------------
+
+``make gls`` simulates the synthesized netlist with the kit's cell models and
+no timing. The top-level testbench runs unchanged except that its probes
+into the RTL hierarchy (the decision probe, the bound properties and the
+cover points) are left out of the file list, and it runs ``sys_all_10g``,
+which needs none of them. The capture is checked outside the simulator as in
+the suite.
+
+``make reset-x`` starts the netlist with every flop and every RAM output
+unknown, holds reset for 16 cycles with idle neighbours and checks at every
+cycle for 2,000 cycles after the release that ``pready``, ``pslverr``, the
+fabric ``ready`` and ``valid``, the XGMII transmit control lanes,
+``tx_gate_state_o`` and ``irq_o`` are known. It then lists every flop that is
+still unknown. Most of these have no reset and hold data (FIFO and list
+storage, pipeline registers).
+
+``make equiv`` proves a netlist equal to the RTL from a reset held for two
+cycles, with the RAM macros compared at their pins and the stages of the
+synthesis run as hints. Where the reference reports unknown values in the
+RTL, they are taken as don't-cares and the result says so. By default it
+takes the routed netlist. ``make equiv-units`` synthesizes each unit
+instantiated in ``omp_tsn_port`` on its own and proves each netlist, which
+leaves out the port's wiring and is not the netlist that goes to layout.
+
+``make pnr`` synthesizes the port and lays it out whole, then reads the
+layout back at the slow (WC) and fast (BC) corners. It fails unless every
+signal net is routed, the router reports no violation, every port but the
+clock has both a minimum and a maximum delay, and setup and hold slack are
+not negative at either corner. The port is laid out at its full size, not at
+reduced sizes or unit by unit, because a run completes in about an hour on
+four threads. The RAM macros stand in columns along the bottom and top
+edges of the core, and the pins are on the left and right edges. Both runs
+below were made on the RTL before the receive-side and timing changes of
+this release.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Unrouted nets
+     - Router violations
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+   * - First (62 min on a loaded machine)
+     - 0
+     - 15
+     - +236.4 ps
+     - +45.4 ps
+     - +839.4 ps
+     - +17.0 ps
+   * - Second, pins on the side edges and a second detailed route (52 min)
+     - 0
+     - 4
+     - +222.2 ps
+     - +45.5 ps
+     - +845.5 ps
+     - +16.5 ps

@@ -1,12 +1,12 @@
 # Equivalence of mutant M12 with the unit it was drawn from
 [gold]
-read_slang {root}/rtl/common/omp_pkg.sv {root}/rtl/regs/omp_regs_counters.sv {root}/rtl/regs/omp_regs_gcl.sv {root}/rtl/regs/omp_regs.sv --top omp_regs -DSYNTHESIS
+read_slang {root}/rtl/common/omp_pkg.sv {root}/rtl/regs/omp_regs_counters.sv {root}/rtl/regs/omp_regs_gcl.sv {root}/rtl/regs/omp_regs_rx.sv {root}/rtl/regs/omp_regs.sv --top omp_regs -DSYNTHESIS
 prep -top omp_regs
 async2sync
 sim -clock clk_i -resetn rst_ni -rstlen 2 -n 2 -w
 
 [gate]
-read_slang {root}/rtl/common/omp_pkg.sv {root}/rtl/regs/omp_regs_counters.sv {root}/rtl/regs/omp_regs_gcl.sv {mutant}/rtl/regs/omp_regs.sv  --top omp_regs -DSYNTHESIS
+read_slang {root}/rtl/common/omp_pkg.sv {root}/rtl/regs/omp_regs_counters.sv {root}/rtl/regs/omp_regs_gcl.sv {root}/rtl/regs/omp_regs_rx.sv {mutant}/rtl/regs/omp_regs.sv  --top omp_regs -DSYNTHESIS
 prep -top omp_regs
 async2sync
 sim -clock clk_i -resetn rst_ni -rstlen 2 -n 2 -w

@@ -27,15 +27,18 @@ make ci
 ```
 
 `make ci` runs `lint` (Verilator `-Wall` and slang), `test` (unit testbenches
-and the top-level suite), `elab` (structural check of the whole design) and
-`mutants-ci` (the deliberate one-line faults of the units whose tests pass).
-`.ci/run` installs what it needs and calls it. Outside CI, `make
-test-verilator` runs the unit and top-level suites under Verilator, `make
-model` checks the protocol models, `make formal` runs the SymbiYosys proofs,
-`make coverage` measures line and branch coverage under Verilator, `make
-mutants-equiv` proves surviving mutants equal to the original, and `make
-synth` and `make pnr` take the design through synthesis and layout. The tools
-behind each step are listed in `tools/README.rst`.
+and the top-level suite under the simulator), `elab` (structural check of the
+whole design), `mutants-ci` (the deliberate one-line faults of the mutant
+table), `formal` (the SymbiYosys proofs and their planted bugs) and `coverage`
+(every unit seed and top-level test again under Verilator, with line, branch
+and cover point coverage). `.ci/run` installs what it needs and calls it, with
+make's parallelism following `nproc`. Outside CI, `make test-verilator` judges
+the Verilator runs without the figures, `make model` checks the protocol
+models, `make mutants-equiv` proves surviving mutants equal to the original,
+`make synth` synthesizes the port, `make pnr` lays it out, and `make gls`,
+`make reset-x` and `make equiv` run the gate-level test, the reset from an
+unknown state and the equivalence check. The tools behind each step are
+listed in `tools/README.rst`.
 
 ## Features that work
 
@@ -53,8 +56,9 @@ behind each step are listed in `tools/README.rst`.
   sub-lists with calls repeated up to 255 times, validation at config change,
   a walker at one event every two cycles, an event queue of 1024 events,
   per-class open runs, apply timing with the egress latency, bank swap and
-  copy-back, and a pending change that software can withdraw by writing the
-  admin bank.
+  copy-back, a pending change that a new ConfigChange replaces or an admin
+  bank write withdraws, and a restart that the calculator refuses stopping
+  the list at the admin gate states with a config error.
 - Config change calculator: ConfigChangeTime by a 64-by-32 restoring
   division, and the restart rule for a base later than the reference, shared
   by the gate list engine and the stream gates.
@@ -69,12 +73,15 @@ behind each step are listed in `tools/README.rst`.
   flops, searched in four cycles, and a stream filter per handle with maximum
   SDU, blocking, cut-through enable and four counters in RAM.
 - Stream gates: 16 instances with admin and operational lists of 16 entries,
-  internal priority values, config change with truncation and extension,
-  time-step restarts and exact lookups at the frame's arrival time.
+  internal priority values, config change with truncation and extension, a
+  ConfigChange while one is pending replacing it by the same rule as the gate
+  list engine, time-step restarts, and exact lookups at the frame's arrival
+  time.
 - FRER: sequence generation with 64 counters on transmit, and 64 vector
   recovery functions with a history of up to 32, 16-bit wrap, TakeAny, a
   millisecond reset sweeper, the commit of a pass only on a good frame end,
-  and the IEEE 802.1CB counters.
+  and the IEEE 802.1CB counters, which count only frames that the stream
+  gate passed.
 - APB4 register block with the map in `doc/interface.rst` and the C header
   `include/omp_tsn_regs.h`.
 - Protocol models of preemption and of the FRER recovery pipeline
@@ -83,55 +90,79 @@ behind each step are listed in `tools/README.rst`.
 ## Measured results
 
 The test figures come from `make test` (the top-level suite prints `MEASURE`
-lines) and are checked against the requirements' targets. Synthesis and
-layout figures come from `make synth` and `make pnr`.
+lines and checks them against the requirements' targets). Each other figure
+names the target that measured it.
 
 | Target | Requirement | Measured |
 | --- | --- | --- |
-| Gate change at the egress interface | within 2 cycles of its time less the egress latency | at most 1 cycle late in every gate-list, config-change and time-step test (115 checked, `make test`) |
-| Back-to-back 64-byte frames at 10 Gb/s | no underrun in 100,000 frames | 0 underruns and line rate within 104 ppm (`tx_throughput_10g`), and 0 underruns over 100,000 frames with R-tags, stream identification, gates and recovery on in both directions (`cls_b2b_100k`, run outside CI with `make top-cls_b2b_100k TOP_LISTS=dv/tests/long_cls.txt`) |
-| Express start under preemptable load | within the reference model's bound | 40 to 100 cycles at 10 Gb/s (bound 101 to 183), 138 to 442 at 2.5 Gb/s (bound 341 to 669), 325 to 1128 at 1 Gb/s (bound 822 to 1641) |
-| Express start on an idle link | 20 cycles from the head of the queue | 7 cycles at 10 Gb/s and 4 at 2.5 and 1 Gb/s (`tx_single_*`), from the head-of-queue cycle the specification defines to the start word on `xgmii_tx_o`; the PCS then takes it after at most 1, 6 and 17 cycles at 10, 2.5 and 1 Gb/s |
-| Stream gate and FRER decision | within 12 cycles of the R-tag's last byte | 11 cycles at 10, 2.5 and 1 Gb/s, for express and preemptable frames, with and without a C-tag (`cls_latency_*`) |
-| Clock | 533 MHz (1876 ps) in ASAP7 | `make synth`: worst setup slack +0.9 ps at the slow corner, 314,822 cells and 20 RAM macros |
-| Layout | routed, no DRC, no negative slack at both corners | not run on this design (see known issues) |
+| Gate change at the egress interface | within 2 cycles of its time less the egress latency | at most 1 cycle late in every gate-list, config-change, time-step and whole-port test (`make test`) |
+| Back-to-back 64-byte frames at 10 Gb/s | no underrun in 100,000 frames | 0 underruns and line rate within 104 ppm (`tx_throughput_10g`, `make test`), and 0 underruns over 100,000 frames with R-tags, stream identification, gates and recovery on in both directions (`make top-cls_b2b_100k TOP_LISTS=dv/tests/long_cls.txt`, outside CI, run before this release's receive-side changes) |
+| Express start under preemptable load | within the reference model's bound | 40 to 100 cycles at 10 Gb/s (bound 101 to 183), 138 to 442 at 2.5 Gb/s (bound 341 to 669), 325 to 1128 at 1 Gb/s (bound 822 to 1641) (`make test`) |
+| Express start on an idle link | 20 cycles from the head of the queue | 7 cycles at 10 Gb/s and 4 at 2.5 and 1 Gb/s (`tx_single_*`, `make test`) |
+| Stream gate and FRER decision | within 12 cycles of the R-tag's last byte | 11 cycles at 10, 2.5 and 1 Gb/s, for express and preemptable frames, with and without a C-tag (`cls_latency_*`, `make test`) |
+| Clock | 533 MHz (1876 ps) in ASAP7 | worst setup slack +69.0 ps at the slow corner with no negative slack, about 318,000 cells and 20 RAM macros (`make synth`) |
+| Layout | every net routed, no router DRC violation, no negative setup or hold slack at both corners | whole port at full size, best of two runs: 0 unrouted nets, 4 router violations, setup +222.2 ps (slow) and +845.5 ps (fast), hold +45.5 ps and +16.5 ps (`make pnr`, on the RTL before this release's receive-side and timing changes, see known issues) |
+| Equivalence | routed netlist proved equal to its RTL | not proved for the routed or the synthesized netlist of the whole port (no answer in 3,697 s and 1,501 s, `make equiv`); each of the 12 units synthesized on its own is proved equal to its RTL, 3 to 461 s each (`make equiv-units`) |
+| Gate-level test | the synthesized port passes a top-level test with frames both ways, the gate list, preemption and the classifier | `sys_all_10g` passes on the synthesized netlist, 80 us simulated (`make gls`, on this release's RTL) |
+| Reset from an unknown state | every control output known from the first cycle after reset | every listed control output known in each of the 2,000 cycles after reset (`make reset-x`, on the RTL before this release's receive-side and timing changes) |
+| Proofs | the four properties proved, or bounded past their covers | recovery unbounded (k-induction), reassembly, gate and express wait bounded at depths 33, 33 and 38, past their covers' steps 32, 32 and 37; four planted bugs each caught (`make formal`) |
+| Coverage | 90% of lines and branches, every cover point hit | 98.4% of lines and 96.8% of branches of `rtl/` with no exclusions, 135 of 135 cover point bins hit, over 191 top-level tests and 58 unit seeds that all pass under Verilator (`make coverage`) |
+| CI | within about 150 core-minutes | 27.6 minutes on 8 cores and 171 core-minutes of user and system time, with other jobs loading the machine (see known issues) (`.ci/run` on a fresh clone) |
 
 ## Known issues
 
-- The receive-side units run at the top level, so coverage, the SymbiYosys
-  proofs and the full mutant table should now join CI. They have not:
-  coverage was not measured on this design (a run before the receive path
-  took about an hour on two threads), and `make formal` still fails (see the
-  next item). Only the mutants of units whose own tests pass run in CI, all
-  of them now.
-- `make formal` fails. The unbounded express-wait proof (`tx_wait_prove`)
-  finds no invariant within its 600 s limit. The reassembly proof at depth 82
-  ran into its former 2,400 s limit on a loaded machine with no failure
-  through step 75, and has not been rerun with the new 3,600 s limit. The
-  transmit proofs pass but are bounded at depths 28 and 40, below the 50 and
-  90 cycles where a violation could first appear. The FRER recovery proof
-  passes, bounded at depth 21. The verification page has the table.
-- The top-level suite has not completed a run under Verilator (`make
-  test-verilator`): building its testbench took over an hour on this
-  machine while other jobs ran, and it had not finished when this was
-  written. The unit testbenches were run under Verilator one by one and
-  pass.
-- The layout (`make pnr`) has not been run since the receive path, the
-  classifier and FRER were added, and no routed netlist has been proved equal
-  to its RTL. The synthesized design has 315,000 cells against 122,000 when
-  the last layout routed clean.
-- The recovery counters taken at the decision (`RCV_ROGUE`,
-  `RCV_DISCARDED`, `RCV_TAGLESS`) also count frames that their stream gate
-  discards, because the recovery request goes out with the gate lookup to
-  meet the 12-cycle decision.
-- A second stream gate ConfigChange while one is pending waits for the first
-  change's ConfigChangeTime, where the gate list engine replaces the pending
-  change. After a time step every running stream gate holds its state for
-  about 2,200 cycles while the instances restart one after another.
+- The layout has not been run on this release's RTL. Its two runs, on the
+  RTL before the receive-side and timing changes, routed every net and met
+  setup and hold at both corners, but left 4 router violations on metal 5 at
+  the pin edge of the register-file macros of the gate list engine's event
+  queue (15 in the first run). Widening the channel beside those macros, or
+  spreading them, has not been tried.
+- No netlist has been proved equal to its RTL. The check of the routed
+  netlist of the whole port ended without an answer after 3,697 s, with
+  3,236 registers left unmatched, before the reset was named in the job. With
+  the reset named, the check of the synthesized netlist of the whole port
+  ended without an answer at its 1,500 s budget. Each of the 12 units, each
+  synthesized on its own, is proved equal to its RTL (`make equiv-units`),
+  which does not cover the port's own wiring or the netlist that goes to
+  layout.
+- The reassembly, gate and express wait proofs are bounded, not unbounded.
+  They run at small sizes (8-byte transmit and 4-byte receive minimum frames,
+  10 Gb/s only), so a fault that needs a longer trace is checked only within
+  the bound.
+- A frame that recovery discards at its decision and that then ends with a
+  bad FCS or over its maximum SDU stays counted in `RCV_DISCARDED`,
+  `RCV_ROGUE` or `RCV_TAGLESS`, because the ingress buffer's frame end does
+  not tell an intact frame that its decision discarded from a corrupt one.
+  An oversize frame that its gate or recovery discarded is also counted in
+  `STREAM_SDU_DISCARD` at its end.
+- After a time step every running stream gate holds its state for about
+  2,200 cycles while the instances restart one after another, and the
+  specification gives no bound per instance. Which lookups see a new
+  `SG_CTRL` value is not specified either, so the tests write it only with no
+  frame in flight.
+- Two points of the top-level tests still come from a probe into the design:
+  the cycle of a CAM word write (the specification now fixes it as the cycle
+  before PREADY) and the cycle of a sweeper visit in `frer_wrap_sweep_*`.
+- No top-level test reaches a restart that the calculator refuses, because
+  the testbench counts time in a 64-bit nanosecond value. The unit
+  testbenches of the gate list engine and the stream gates cover it.
+- Two assertions of the gate list scheduler's time difference
+  (`end_normalized_a`, `base_normalized_a`) check inputs that are not reset,
+  so with flops started at random values under Verilator they fire at the
+  first clock edge. The Verilator runs start from zero.
+- After reset from an unknown state, 379 flops that have a reset take an
+  unknown value again, because they load from storage that no reset clears
+  (the gate list scheduler's head index and run reach, a stream filter's
+  oversize handle, the egress open line). No control output at the ports
+  turns unknown.
 - With a gate list running, an admin bank write answers PSLVERR from the
   walker's switch to the new list, which comes one horizon before the last
   old event ahead of ConfigChangeTime and so can be well before it. A
   withdrawn change leaves no sticky flag, only `CONFIG_PENDING` clearing.
+- `.ci/run` took 171 core-minutes in its measured run, above the aim of
+  about 150. The Verilator half of the suite, with one coverage build per
+  testbench, and the simulator half take most of it, and the proofs with
+  their planted bugs about 25.
 - Mutant M31 (a stream gate instance leaving reset as running) is waived: the
   disable rule clears it at the first clock edge, before anything reads it.
 
@@ -141,7 +172,7 @@ layout figures come from `make synth` and `make pnr`.
 | --- | --- |
 | `rtl/` | RTL, file lists `omp_tsn_port.f` (design) and `macros.f` (behavioural macro models for simulation) |
 | `include/` | C register header |
-| `dv/` | unit testbenches, top-level testbench and tests, reference models, protocol models, proofs, mutants |
+| `dv/` | unit testbenches, top-level testbench and tests, reference models, protocol models, proofs, coverage, mutants, gate-level checks |
 | `doc/` | specification, interface and registers, verification, design review |
 | `syn/` | constraints and layout settings |
 | `tools/` | everything that names the flow's tools |
