@@ -104,7 +104,7 @@ names the target that measured it.
 | Layout | every net routed, no router DRC violation, no negative setup or hold slack at both corners | whole port at full size, best of two runs: 0 unrouted nets, 4 router violations, setup +222.2 ps (slow) and +845.5 ps (fast), hold +45.5 ps and +16.5 ps (`make pnr`, on the RTL before this release's receive-side and timing changes, see known issues) |
 | Equivalence | routed netlist proved equal to its RTL | not proved for the routed or the synthesized netlist of the whole port (no answer in 3,697 s and 1,501 s, `make equiv`); each of the 12 units synthesized on its own is proved equal to its RTL, 3 to 461 s each (`make equiv-units`) |
 | Gate-level test | the synthesized port passes a top-level test with frames both ways, the gate list, preemption and the classifier | `sys_all_10g` passes on the synthesized netlist, 80 us simulated (`make gls`, on this release's RTL) |
-| Reset from an unknown state | every control output known from the first cycle after reset | every listed control output known in each of the 2,000 cycles after reset (`make reset-x`, on the RTL before this release's receive-side and timing changes) |
+| Reset from an unknown state | every control output known from the first cycle after reset | every listed control output known in each of the 2,000 cycles after reset, 36,494 of 77,808 flops still unknown then, most of them without a reset (`make reset-x`, on this release's RTL) |
 | Proofs | the four properties proved, or bounded past their covers | recovery unbounded (k-induction), reassembly, gate and express wait bounded at depths 33, 33 and 38, past their covers' steps 32, 32 and 37; four planted bugs each caught (`make formal`) |
 | Coverage | 90% of lines and branches, every cover point hit | 98.4% of lines and 96.8% of branches of `rtl/` with no exclusions, 135 of 135 cover point bins hit, over 191 top-level tests and 58 unit seeds that all pass under Verilator (`make coverage`) |
 | CI | within about 150 core-minutes | 27.6 minutes on 8 cores and 171 core-minutes of user and system time, with other jobs loading the machine (see known issues) (`.ci/run` on a fresh clone) |
@@ -150,8 +150,9 @@ names the target that measured it.
   (`end_normalized_a`, `base_normalized_a`) check inputs that are not reset,
   so with flops started at random values under Verilator they fire at the
   first clock edge. The Verilator runs start from zero.
-- After reset from an unknown state, 379 flops that have a reset take an
+- After reset from an unknown state, some flops that have a reset take an
   unknown value again, because they load from storage that no reset clears
+  (379 of them on the earlier RTL, not counted again on this one)
   (the gate list scheduler's head index and run reach, a stream filter's
   oversize handle, the egress open line). No control output at the ports
   turns unknown.
