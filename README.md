@@ -164,6 +164,12 @@ names the target that measured it.
   about 150. The Verilator half of the suite, with one coverage build per
   testbench, and the simulator half take most of it, and the proofs with
   their planted bugs about 25.
+- Mutant M12 (the register block's page range compare) survives its unit
+  test. Its equivalence proof had not been rerun since the receive register
+  pages were added, and its job did not read them. With the job fixed,
+  `make mutants-equiv` ended without an answer at 900 s, so M12 stands
+  unproved, although `make mutants-ci` still reports it as proved from its
+  job file. M04, M06 and M10 were proved again on this RTL.
 - Mutant M31 (a stream gate instance leaving reset as running) is waived: the
   disable rule clears it at the first clock edge, before anything reads it.
 
