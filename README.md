@@ -107,7 +107,7 @@ names the target that measured it.
 | Reset from an unknown state | every control output known from the first cycle after reset | every listed control output known in each of the 2,000 cycles after reset, 36,494 of 77,808 flops still unknown then, most of them without a reset (`make reset-x`, on this release's RTL) |
 | Proofs | the four properties proved, or bounded past their covers | recovery unbounded (k-induction), reassembly, gate and express wait bounded at depths 33, 33 and 38, past their covers' steps 32, 32 and 37; four planted bugs each caught (`make formal`) |
 | Coverage | 90% of lines and branches, every cover point hit | 98.4% of lines and 96.8% of branches of `rtl/` with no exclusions, 135 of 135 cover point bins hit, over 191 top-level tests and 58 unit seeds that all pass under Verilator (`make coverage`) |
-| CI | within about 150 core-minutes | 27.6 minutes on 8 cores and 171 core-minutes of user and system time, with other jobs loading the machine (see known issues) (`.ci/run` on a fresh clone) |
+| CI | within about 150 core-minutes | 24.9 minutes on 8 cores and 168 core-minutes of user and system time (see known issues) (`.ci/run` on a fresh clone) |
 
 ## Known issues
 
@@ -160,7 +160,7 @@ names the target that measured it.
   walker's switch to the new list, which comes one horizon before the last
   old event ahead of ConfigChangeTime and so can be well before it. A
   withdrawn change leaves no sticky flag, only `CONFIG_PENDING` clearing.
-- `.ci/run` took 171 core-minutes in its measured run, above the aim of
+- `.ci/run` took 168 core-minutes in its measured run, above the aim of
   about 150. The Verilator half of the suite, with one coverage build per
   testbench, and the simulator half take most of it, and the proofs with
   their planted bugs about 25.
