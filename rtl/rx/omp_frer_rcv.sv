@@ -5,11 +5,11 @@
 // function's state out of the flops and works out the distance to
 // RecovSeqNum. The compute stage takes the state that the op before it wrote
 // instead when both ops name the same function, then runs the algorithm and
-// writes back, but only for a commit that passes, a sweeper visit or a reset. Ends go ahead of
-// requests, which wait a cycle in a small queue, and the sweeper takes the
-// slots left over. The discards a decision counts are held for a cycle and
-// counted only when rsp_count_i comes with the answer, so a frame that its
-// stream gate discards leaves no count.
+// writes back, but only for a commit that passes, a sweeper visit or a reset.
+// Ends go ahead of requests, which wait a cycle in a small queue, and the
+// sweeper takes the slots left over. The discards a decision counts are held
+// for a cycle and counted only when rsp_count_i comes with the answer, so a
+// frame that its stream gate discards leaves no count.
 module omp_frer_rcv
   import omp_pkg::*;
 #(
