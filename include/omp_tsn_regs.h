@@ -101,9 +101,11 @@
 #define OMP_VERIFY_FAILED                   4u
 #define OMP_VERIFY_DISABLED                 5u
 
-/* Read only, and they follow PORT_CTRL.SPEED rather than a reset value */
+/* Read only. holdAdvance follows PORT_CTRL.SPEED and MM_CTRL.ADD_FRAG_SIZE */
 #define OMP_HOLD_ADVANCE                    0x0308u
+#define OMP_HOLD_ADVANCE_RESET              128u
 #define OMP_RELEASE_ADVANCE                 0x030Cu
+#define OMP_RELEASE_ADVANCE_RESET           6u
 #define OMP_ADVANCE_NS_MASK                 0x0000FFFFu
 
 #define OMP_TX_EXPRESS                      0x0320u
