@@ -7,7 +7,8 @@ gate list and receive paths added the last rows, together with faults that
 the new tests found on the way. Each row gives the failing case, its
 severity, what the design does about it and the test or run that covers it.
 Tests named ``unit-*`` are unit testbenches, the others are top-level tests
-in ``dv/tests``. All run under ``make test``.
+in ``dv/tests``. Both run under ``make test``, except ``cls_b2b_100k``, which
+runs outside CI. A ``make`` target in a row names its own run.
 
 .. list-table::
    :header-rows: 1
@@ -76,7 +77,9 @@ in ``dv/tests``. All run under ``make test``.
      - Bound is the longer of the uncuttable frame and the rest of a minimum
        fragment, plus gap and alignment
      - ``tx_preempt_cut_*`` measure the wait against the reference model's
-       bound, assertions in ``omp_mm_tx``
+       bound, the express wait property ``omp_tx_props`` bound into every
+       top-level test and ``unit-mm_tx``, and its proof ``tx_wait``
+       (``make formal``, bounded)
    * - SMD-S sent while preemption was not active
      - minor
      - Whole frames with a normal SFD while inactive
@@ -99,12 +102,14 @@ in ``dv/tests``. All run under ``make test``.
      - minor
      - The throughput target counts the R-tag in the 64 bytes
      - ``tx_throughput_10g``, ``cls_b2b_10g`` (2,000 frames with R-tags in
-       both directions), ``cls_b2b_100k`` (100,000 frames, outside CI)
+       both directions), ``cls_b2b_100k`` (100,000 frames, outside CI, last
+       run before this release's receive-side changes)
    * - Arrays too large for their macros
      - minor
      - List RAM two macros wide, one descriptor per 8 lines, recovery state
        in flops
-     - ``make elab``, ``unit-eq_mgr`` (repartitioning)
+     - ``make elab`` and ``make synth`` (the design builds on the macros),
+       ``unit-eq_mgr`` (repartitioning)
    * - Stream gate intervals shorter than an updater round
      - minor
      - Minimum interval of 1000 ns enforced at config change, including a
@@ -135,7 +140,8 @@ in ``dv/tests``. All run under ``make test``.
        again at their end (specification, receive side rules)
      - ``make model`` (FRER recovery model, the planted faults reproduce the
        case), ``unit-frer_rcv`` (two copies on the two MACs in every order of
-       decisions and ends), SymbiYosys proof ``frer`` (bounded),
+       decisions and ends), SymbiYosys proof ``frer`` (unbounded, by
+       k-induction),
        ``cls_frer_recovery_*``
    * - A backward time step to before OperBaseTime stopped transmission
        until that time came back
@@ -159,7 +165,7 @@ in ``dv/tests``. All run under ``make test``.
        skips that cycle as well
      - ``gcl_step_wire_10g``, ``gcl_step_wire_1g`` (18 backward steps swept
        across a gate change, failing on the old check), ``unit-gcl_walker``
-       and ``unit-gcl_sched`` on 20 seeds
+       and ``unit-gcl_sched`` on their listed seeds (6 and 7)
    * - ``tx_reset`` failed under Verilator when its reset landed after a
        short frame had ended
      - minor
@@ -259,7 +265,8 @@ in ``dv/tests``. All run under ``make test``.
      - minor (not reachable, only a window hit enters the table state)
      - The answer is decoded per window, an index past the last one answers
        with an error, and an assertion holds the index inside the windows
-     - ``unit-regs``, ``make synth`` (no read past an array)
+     - ``unit-regs``, and the assertion ``table_index_in_range_a`` in every
+       test that reaches a window
    * - A sequence wrap was tested while the reset timer ran, but not across a
        reset by the sweeper with a frame in the same cycle as its visit
      - moderate
@@ -338,4 +345,6 @@ in ``dv/tests``. All run under ``make test``.
      - moderate
      - Columns in two bands along the bottom and top edges, ports on the side
        edges, a second detailed route. 4 violations remain
-     - ``make pnr`` (listed in the README's known issues)
+     - Partly. ``make pnr`` ran on the RTL before this release's receive-side
+       and timing changes and still reports 4 violations, which the README
+       lists as a known issue

@@ -2,9 +2,9 @@ Interface
 =========
 
 This page describes what is seen at the ports and registers of
-``omp_tsn_port``. The behaviour behind them is in the specification
-(``spec.rst``). Everything here is meant to be enough to drive and check the
-block from its pins.
+``omp_tsn_port``. The behaviour behind them is in the Specification.
+Everything here is meant to be enough to drive and check the block from its
+pins.
 
 Parameters
 ----------
@@ -274,10 +274,11 @@ Addresses are byte addresses. *c* is a traffic class (0 to 7), *k* a sub-list
      - W1C
      - 0
      - [0] ``CONFIG_CHANGED``, [1] ``CONFIG_ERROR``, [2] ``VERIFY_DONE``,
-       [3] ``TX_ERROR``, [4] ``SG_CONFIG_CHANGED`` (a stream gate change took
-       effect), [5] ``SG_CONFIG_ERROR`` (one was refused, or a restart
-       stopped a list), [6] ``STREAM_BLOCKED`` (a stream was blocked for an
-       oversize frame)
+       [3] ``TX_ERROR`` (a cut-through frame ended with ``/E/``, counted in
+       ``UNDERRUN`` or ``CT_ERROR``), [4] ``SG_CONFIG_CHANGED`` (a stream
+       gate change took effect), [5] ``SG_CONFIG_ERROR`` (one was refused,
+       or a restart stopped a list), [6] ``STREAM_BLOCKED`` (a stream was
+       blocked for an oversize frame)
    * - 0x0014
      - ``IRQ_ENABLE``
      - RW
@@ -345,13 +346,13 @@ Addresses are byte addresses. *c* is a traffic class (0 to 7), *k* a sub-list
    * - 0x0308
      - ``HOLD_ADVANCE``
      - RO
-     - speed dependent
-     - holdAdvance in ns
+     - 128
+     - [15:0] holdAdvance in ns, following ``SPEED`` and ``ADD_FRAG_SIZE``
    * - 0x030C
      - ``RELEASE_ADVANCE``
      - RO
-     - speed dependent
-     - releaseAdvance in ns
+     - 6
+     - [15:0] releaseAdvance in ns, the same at every speed
    * - 0x0320
      - ``TX_EXPRESS``
      - counter
@@ -579,12 +580,14 @@ Addresses are byte addresses. *c* is a traffic class (0 to 7), *k* a sub-list
      - ``ING_DROP_EXPRESS``
      - counter
      - 0
-     - Express frames dropped for want of room in the ingress buffer
+     - Express frames dropped for want of room in the ingress buffer, or
+       cut at the maximum frame
    * - 0x0614
      - ``ING_DROP_PREEMPT``
      - counter
      - 0
-     - Preemptable frames dropped for want of room in the ingress buffer
+     - Preemptable frames dropped for want of room in the ingress buffer,
+       or cut at the maximum frame
    * - 0x0618
      - ``ING_TO_FABRIC_EXPRESS``
      - counter

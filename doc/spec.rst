@@ -7,8 +7,8 @@ schedule and sends them through an IEEE 802.3br MAC merge sublayer to a
 32-bit XGMII-style interface. The receive side (MAC merge receive, stream
 identification, IEEE 802.1Qci stream gates and IEEE 802.1CB recovery) hands
 frames back to the fabric. Everything runs on one 533 MHz clock. Ports and
-registers are in ``interface.rst``. This page gives the behaviour and every
-number that verification needs.
+registers are described on the Interface page. This page gives the behaviour
+and every number that verification needs.
 
 Numbers
 -------
@@ -624,12 +624,15 @@ Targets
      - every gate change on ``tx_gate_state_o`` within 2 cycles of its time
        less the egress latency
    * - Express start, idle link
-     - 20 cycles from the head becoming ready to the start word taken by
-       the PCS
+     - 20 cycles from the edge at which the frame is at the head of its
+       queue to its start word on ``xgmii_tx_o`` (see Selection)
    * - Express start, preemptable load
      - within the reference model's bound for the speed and addFragSize
    * - Throughput
      - back-to-back 64-byte frames at 10 Gb/s, no underrun in 100,000
+   * - Stream gate and FRER decision
+     - registered within 12 cycles of the R-tag's last byte (see Decision
+       pipeline)
 
 Receive path
 ------------
@@ -1309,7 +1312,6 @@ pipeline carries it out:
   hold the same function.
 * The reset timer is reloaded when a pass is committed, not at the decision.
 
-The architecture's earlier wording, in which a later decision sees pending
-updates through the bypass, is replaced by these rules, because the model
+No pending update is kept for a later decision to see, because the model
 shows that a pending update seen by an express decision can discard the only
 good copy.

@@ -158,9 +158,13 @@ Writing the model settled these points, which the recovery RTL must follow:
   An express frame still on the wire when the timer runs out finds TakeAny
   set at its commit and is taken as the first frame.
 
-The checker found no counterexample in the final model. Six faults were
-planted by hand to see that it can fail. Their traces are short, start from
-reset, and will become directed tests of the recovery unit.
+The checker found no counterexample in the final model. The faults in the
+table were planted by hand to see that it can fail. Their traces are short
+and start from reset. ``unit-frer_rcv`` replays the two-MAC orderings they
+are built from, with two copies of one number in every order of decisions
+and ends. The last one, a frame that ends bad before its decision is back,
+has no directed case and is left to the random runt frames of
+``unit-ing_cls``.
 
 .. list-table::
    :header-rows: 1
@@ -203,14 +207,17 @@ Testbenches
 -----------
 
 Every unit with hard-to-reach internals has its own testbench under
-``dv/unit``: the queue manager, selection, the MAC merge transmit, the gate
-list walker with the whole engine for restarts, the scheduler, the config
-change calculator, the registers, and on the receive side the parser, the
-ingress buffer, the classifier, the stream CAM, the stream gates, FRER
-recovery and the counter RAM, with FRER generation on the transmit side.
-Each checks its unit against a model in the testbench written from the
-specification, on three seeds or more. ``make test`` runs them under the
-simulator and ``make test-verilator`` under Verilator.
+``dv/unit``: the queue manager, selection, the MAC merge transmit (with a
+second testbench for a verify timer that expires as a preemptable start
+arrives), the gate list walker with the whole engine for restarts, the
+scheduler, the config change calculator, the registers (with the receive
+pages in a testbench of their own), and on the receive side the MAC merge
+receive, the parser, the ingress buffer, the classifier, the stream CAM, the
+stream gates, FRER recovery and the counter RAM, with FRER generation on the
+transmit side. Each checks its unit against a model in the testbench written
+from the specification, on the seeds listed in ``dv/unit/NAME/seeds`` (one
+to seven, three for most). ``make test`` runs them under the simulator and
+``make test-verilator`` under Verilator.
 
 The top-level testbench in ``dv/tb`` drives the ports with a fabric model
 (metadata, gaps, stalls, error flags), a PCS model (clock enable patterns for
