@@ -475,9 +475,10 @@ module omp_stream_gate
         cir_q[la_gate_q] <= 1'b1;
       end
 
+      // A refusal in the clearing cycle is kept, as in every other counter
       for (int g = 0; g < NumGates; g++) begin
         if (reg_write && tbl_word == WordChangeError && tbl_gate == GateWidth'(g)) begin
-          change_errors_q[g] <= '0;
+          change_errors_q[g] <= 32'(refused && refused_gate == GateWidth'(g));
         end else if (refused && refused_gate == GateWidth'(g) && change_errors_q[g] != '1) begin
           change_errors_q[g] <= change_errors_q[g] + 1'b1;
         end

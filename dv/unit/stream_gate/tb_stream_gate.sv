@@ -11,6 +11,8 @@ module tb_stream_gate;
   localparam longint Margin = ConfigChangeMarginNs;
   localparam int unsigned WatchdogCycles = 800_000;
   localparam int unsigned TblTimeout = 2_000;
+  // Delays of a counter clear behind a refused ConfigChange, in cycles
+  localparam int unsigned ClearSweep = 100;
   // Cycles after a time step in which a running instance may still answer
   // from before the step: every instance restarts through the calculator
   // one after another
@@ -555,12 +557,20 @@ module tb_stream_gate;
     end
   end
 
-  // Events
+  // Events, and the edges of the latest refusal and table access. Both
+  // flags come from flops, so cycle_count still numbers the edge that raised
+  // them, the one that counted the refusal or took the access.
   int changed_events;
   int error_events;
+  longint error_cycle;
+  longint ready_cycle;
   always @(posedge clk) begin
     if (rst_n && evt.config_changed) changed_events++;
-    if (rst_n && evt.config_error) error_events++;
+    if (rst_n && evt.config_error) begin
+      error_events++;
+      error_cycle = cycle_count;
+    end
+    if (rst_n && tbl_rsp.ready) ready_cycle = cycle_count;
   end
 
   // Programming
@@ -1456,6 +1466,79 @@ module tb_stream_gate;
     check_all();
   endtask
 
+  // A refusal in the cycle that clears SG_CONFIG_CHANGE_ERROR is counted.
+  // Each round writes ConfigChange for a refused list and the clear one cycle
+  // later than the round before, so the clear walks across the refusal, and a
+  // sweep ends four rounds after the clear has passed it. The first list is
+  // refused on its cycle time, the second on an entry.
+  task automatic clear_at_refusal_case();
+    int g, events_before, waited, early, same, late, passed;
+    logic [31:0] rdata, count;
+    bit err, want;
+    longint clear_cycle;
+    pause_lookups();
+    if (final_cct() > now_ns) run_ns(final_cct() - now_ns + 2_000);
+    early = 0;
+    same  = 0;
+    late  = 0;
+    for (int sweep = 0; sweep < 2; sweep++) begin
+      // A disabled instance drops its requests
+      do g = $urandom_range(NumGates - 1); while (!adm[g].enable);
+      random_list(g, 0, 1, (sweep == 0) ? 1 : 0);
+      write_admin(g);
+      passed = 0;
+      for (int k = 0; k < ClearSweep && passed < 4; k++) begin
+        events_before = error_events;
+        wr(reg_addr(g, OffChange), 32'h1);
+        repeat (k) @(negedge clk);
+        tbl(1'b1, reg_addr(g, OffErrors), 32'h1, rdata, err, 1'b1);
+        if (err) fail("SG_CONFIG_CHANGE_ERROR write answered error");
+        clear_cycle = ready_cycle;
+        waited = 0;
+        while (error_events == events_before && waited < TblTimeout) begin
+          @(negedge clk);
+          waited++;
+        end
+        repeat (20) @(negedge clk);
+        if (error_events - events_before != 1) begin
+          fail($sformatf("gate %0d: %0d config_error events for one refused change", g,
+                         error_events - events_before));
+          break;
+        end
+
+        // Compare edges
+        want = error_cycle >= clear_cycle;
+        if (error_cycle < clear_cycle) begin
+          early++;
+          passed++;
+        end else if (error_cycle == clear_cycle) begin
+          same++;
+        end else begin
+          late++;
+        end
+        if (k == 0 && !want) fail($sformatf("gate %0d: the earliest clear missed the refusal", g));
+        rd(reg_addr(g, OffErrors), count);
+        if (count != 32'(want))
+          fail($sformatf(
+               "gate %0d: SG_CONFIG_CHANGE_ERROR %0d, clear at cycle %0d, refusal at %0d, want %0d",
+               g,
+               count,
+               clear_cycle,
+               error_cycle,
+               want
+               ));
+        adm[g].refusals = int'(want);
+      end
+      if (passed == 0)
+        fail($sformatf("gate %0d: no clear within %0d cycles came after the refusal", g,
+                       ClearSweep));
+    end
+    $display("clear at a refusal: %0d rounds, refused before %0d, in its cycle %0d, after %0d",
+             early + same + late, early, same, late);
+    if (same == 0) fail("no refusal fell in the cycle of a clear");
+    lookups_on = 1;
+  endtask
+
   function automatic longint last_cct();
     longint latest;
     latest = 0;
@@ -1597,6 +1680,10 @@ module tb_stream_gate;
       wr(reg_addr(g, OffOperLen), 32'hFFFF_FFFF);
       wr(reg_addr(g, OffCctNs), 32'hFFFF_FFFF);
     end
+    check_all();
+
+    $display("%0d ns: %s", now_ns, "a counter clear at a refusal");
+    clear_at_refusal_case();
     check_all();
 
     // Reset in mid-operation
