@@ -85,13 +85,4 @@ module omp_gcl_sched_diff #(
     end
   end
 
-`ifndef SYNTHESIS
-  localparam logic [NsWidth-1:0] NsLimit = NsWidth'(1_000_000_000);
-
-  end_normalized_a :
-  assert property (@(posedge clk_i) !$isunknown(end_ns_i) |-> end_ns_i < NsLimit);
-  base_normalized_a :
-  assert property (@(posedge clk_i) !$isunknown(base_ns_i) |-> base_ns_i < NsLimit);
-`endif
-
 endmodule

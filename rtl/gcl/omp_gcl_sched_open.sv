@@ -280,7 +280,24 @@ module omp_gcl_sched_open
   end
 
 `ifndef SYNTHESIS
+  localparam logic [NsWidth-1:0] NsLimit = NsWidth'(NsPerSecond);
+
+  // Time inputs of the differences, judged in the cycles whose results a
+  // snapshot can use. Outside them they are stale or never written storage.
+  limit_normalized_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      snapshot_valid_q[0] |-> limit_ns_q < NsLimit);
+  pos_normalized_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      snapshot_valid_q[0] |-> pos_ns_q < NsLimit);
+  cap_normalized_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cap_valid_q[0] |-> cap_ns_q < NsLimit);
+
   for (genvar c = 0; c < NumClasses; c++) begin : g_check
+    run_end_normalized_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        head_valid_q[0][c] |-> head_end_q[c].ns < NsLimit);
     push_has_room_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni) push_i[c] |-> push_ready[c]);
     run_count_in_range_a :
