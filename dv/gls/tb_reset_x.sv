@@ -69,6 +69,7 @@ module tb_reset_x;
   endfunction
 
   int unsigned x_flops;
+  int unsigned x_reset_flops;
   int flop_file;
 
 `include "reset_x_flops.svh"
@@ -98,10 +99,11 @@ module tb_reset_x;
     if (!$value$plusargs("FLOPS=%s", flop_path)) flop_path = "x_flops.txt";
     flop_file = $fopen(flop_path, "w");
     x_flops = 0;
+    x_reset_flops = 0;
     count_x_flops();
     $fclose(flop_file);
-    $display("flops still unknown %0d of %0d after %0d cycles (%s)", x_flops, NumFlops,
-             CheckCycles, flop_path);
+    $display("flops still unknown %0d of %0d after %0d cycles, %0d of the %0d with a reset (%s)",
+             x_flops, NumFlops, CheckCycles, x_reset_flops, NumResetFlops, flop_path);
 
     if (failures == 0) $display("TEST PASSED");
     else $error("TEST FAILED: %0d cycles with an unknown control output", failures);
