@@ -2,6 +2,9 @@
 """Apply each one-line fault of the mutant table to a copy and run its test."""
 
 import argparse
+import hashlib
+import os
+import re
 import shutil
 import subprocess
 import sys
@@ -10,6 +13,8 @@ from pathlib import Path
 
 HERE = Path(__file__).parent
 ROOT = HERE.parent.parent
+PROOFS = HERE / "proofs.tsv"
+PROOF_KEYS = ("id", "verdict", "job", "mutated", "original")
 
 
 def load(path):
@@ -41,13 +46,48 @@ def apply(row, work):
     return None
 
 
-def run(row, build, equivalent):
+def digest(paths):
+    """First 16 hex digits of the SHA-256 over the files, in the order given."""
+    hasher = hashlib.sha256()
+    for path in paths:
+        hasher.update(path.read_bytes())
+    return hasher.hexdigest()[:16]
+
+
+def fingerprint(row, work):
+    """Hashes of the proof job, the mutated file in work and the original files the job reads."""
+    config = HERE / "equiv" / f"{row['id']}.eqy"
+    text = config.read_text()
+    if f"{{mutant}}/{row['file']}" not in text:
+        raise ValueError(f"{config.name} does not read the mutated file {row['file']}")
+    originals = sorted(set(re.findall(r"\{root\}/(\S+)", text)))
+    return {"job": digest([config]), "mutated": digest([work / row["file"]]),
+            "original": digest(ROOT / name for name in originals)}
+
+
+def proof_problem(row, work, records):
+    """None when a proof record says equivalent for exactly these files, else why not."""
+    record = records.get(row["id"])
+    if record is None:
+        return "no proof record"
+    if record.get("verdict") != "equivalent":
+        return f"proof record says {record.get('verdict')}"
+    try:
+        current = fingerprint(row, work)
+    except (OSError, ValueError) as error:
+        return f"proof record cannot be checked: {error}"
+    names = {"job": "equivalence job", "mutated": "mutated file", "original": "original files"}
+    stale = [names[key] for key in current if record.get(key) != current[key]]
+    if stale:
+        return "proof record does not match the current " + " and ".join(stale)
+    return None
+
+
+def run(row, build, records):
     work = build / row["id"]
     problem = apply(row, work)
     if problem:
         return row, problem
-    if row["id"] in equivalent:
-        return row, "equivalent"
     make = ["make", "-s", "-C", str(ROOT), row["test"], f"BUILD={work / 'build'}",
             f"RTL_F={work / 'omp_tsn_port.f'}", f"MACRO_F={work / 'macros.f'}"]
     lint = subprocess.run(["slang", "--top", "omp_tsn_port", "-f", str(work / "omp_tsn_port.f"),
@@ -56,20 +96,29 @@ def run(row, build, equivalent):
         return row, "does not build"
     result = subprocess.run(make, capture_output=True, text=True)
     (work / "test.log").write_text(result.stdout + result.stderr)
-    return row, "killed" if result.returncode != 0 else "SURVIVED"
+    killed = result.returncode != 0
+    proof = proof_problem(row, work, records)
+
+    # A test that kills a mutant proved equal means the proof or the test is wrong
+    if killed and proof is None:
+        return row, "killed, but its proof record says equivalent"
+    if killed:
+        return row, "killed"
+    if proof is None:
+        return row, "proved"
+    return row, f"SURVIVED, {proof}"
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", type=Path, required=True)
     parser.add_argument("--all", action="store_true", help="every row, not only units in CI")
-    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--jobs", type=int, default=int(os.environ.get("MUTANT_JOBS", "4")))
     args = parser.parse_args()
 
     rows = load(HERE / "mutants.tsv")
     waived = {row["id"]: row["reason"] for row in load(HERE / "waivers.tsv")}
-    # Survivors proved equal to the original by make mutants-equiv, outside CI
-    equivalent = {config.stem for config in (HERE / "equiv").glob("*.eqy")}
+    records = {row["id"]: row for row in load(PROOFS)} if PROOFS.exists() else {}
     ci_units = set((HERE / "ci_units.txt").read_text().split())
     if not args.all:
         rows = [row for row in rows if row["unit"] in ci_units]
@@ -78,15 +127,15 @@ def main():
     args.build.mkdir(parents=True, exist_ok=True)
 
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda row: run(row, args.build.resolve(), equivalent), rows))
+        results = list(pool.map(lambda row: run(row, args.build.resolve(), records), rows))
 
     failed = 0
     report = []
     for row, outcome in results:
-        if outcome == "SURVIVED" and row["id"] in waived:
+        if outcome.startswith("SURVIVED") and row["id"] in waived:
             outcome = f"survived, waived: {waived[row['id']]}"
-        elif outcome == "equivalent":
-            outcome = "survived, proved equivalent by make mutants-equiv"
+        elif outcome == "proved":
+            outcome = "survived, proved equivalent (proof record matches the current files)"
         elif outcome != "killed":
             failed += 1
         report.append(f"{row['id']}\t{row['unit']}\t{row['test']}\t{outcome}")

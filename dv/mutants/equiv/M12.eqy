@@ -19,9 +19,20 @@ gold-nomatch dec_page_q
 gate-nomatch dec_page_valid_q
 gate-nomatch dec_page_q
 
+# The partitions that hold the changed register skip induction, so their
+# proof is the PDR one from the reset state
 [strategy sat]
 use sat
 depth 2
+noapply omp_regs.selected_hit
+noapply omp_regs.selected_rdata
+noapply omp_regs.u_gcl_page.write_i
+noapply omp_regs.u_rx_pages.write_i.0
+noapply omp_regs.u_rx_pages.write_i.1
+noapply omp_regs.write_page.0
+noapply omp_regs.write_page.1
+noapply omp_regs.write_page.2
+noapply omp_regs.write_page.3
 
 # From the reset state, so states that reset never reaches do not count
 [strategy sby]
