@@ -568,8 +568,8 @@ Software then starts the schedule again with a ConfigChange.
 In the gate list engine, when a pending change takes effect and then stops,
 the banks swap, ``CONFIG_CHANGED`` and ``CONFIG_ERROR`` are raised in the
 same cycle, ``CCT`` keeps its value and the copy-back runs as at any CCT.
-``RESTARTING`` clears when the error is answered, and ``OPER_GATE_STATES``
-then reads the admin states. A list that starts after a stop begins without
+``RESTARTING`` clears eight cycles after the error is answered, by which
+time ``OPER_GATE_STATES`` and ``tx_gate_state_o`` show the admin states. A list that starts after a stop begins without
 hold, like a first list.
 
 Replacing a pending change

@@ -96,7 +96,8 @@ module omp_gcl_control
     RsTarget,
     RsLoad,
     RsFast,
-    RsSettle
+    RsSettle,
+    RsStop
   } restart_state_e;
 
   restart_state_e rs_state_q;
@@ -617,7 +618,8 @@ module omp_gcl_control
             if (rs_again_q || step_i) begin
               rs_state_q <= RsFlush;
             end else if (cc_rsp_i.error) begin
-              rs_state_q <= RsIdle;
+              rs_count_q <= '0;
+              rs_state_q <= RsStop;
             end else begin
               rs_state_q <= RsOffset;
             end
@@ -657,6 +659,18 @@ module omp_gcl_control
             end
           end
         end
+
+        // RESTARTING stays up until the stopped list's admin states have
+        // reached the wire, so software that waits for it reads them in
+        // OPER_GATE_STATES. A step here acts as one in RsIdle.
+        RsStop: begin
+          rs_count_q <= rs_count_q + 1'b1;
+          if (step_i && walker_running_i) begin
+            rs_state_q <= RsFlush;
+          end else if (rs_count_q == 4'(SettleCycles - 1)) begin
+            rs_state_q <= RsIdle;
+          end
+        end
         default:   rs_state_q <= RsIdle;
       endcase
     end
@@ -684,7 +698,8 @@ module omp_gcl_control
     case (rs_state_q)
       RsIdle: rs_idle_next = !(step_i && walker_running_i);
       RsDecide: rs_idle_next = !step_i && !rs_take_new && !running_o;
-      RsCalc: rs_idle_next = rs_refused;
+      RsCalc: rs_idle_next = 1'b0;
+      RsStop: rs_idle_next = !(step_i && walker_running_i) && (rs_count_q == 4'(SettleCycles - 1));
       RsSettle: begin
         rs_idle_next = !step_i && (rs_applied_q || applied_i) &&
             (rs_count_q == 4'(SettleCycles - 1));
@@ -766,7 +781,7 @@ module omp_gcl_control
   restart_error_stops_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rs_refused |-> restart_o && !restart_run_o && !cct_applied_i
-      ##1 !running_o && config_error_o && !restarting_o);
+      ##1 !running_o && config_error_o && rs_state_q == RsStop);
   restart_error_past_cct_swaps_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rs_refused && rs_new_q |-> swap_o ##1 config_changed_o && state_q == CfgIdle);
