@@ -372,6 +372,20 @@ package omp_cls_ref_pkg;
       end
     endfunction
 
+    // A restart that the calculator refused: the admin state from at_ns on,
+    // while a change still pending starts at its CCT
+    function void stop(input longint at_ns);
+      sg_epoch epoch;
+      int index;
+      epoch = new();
+      epoch.has_list = 1'b0;
+      epoch.admin = enabled ? admin : '{open: 1'b1, ipv_valid: 1'b0, ipv: 3'd0};
+      epoch.start_ns = at_ns;
+      index = epochs.size();
+      while (index > 0 && epochs[index-1].start_ns > at_ns) index--;
+      epochs.insert(index, epoch);
+    endfunction
+
     function int epoch_index(input longint t);
       int index;
       index = 0;

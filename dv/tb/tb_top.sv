@@ -47,6 +47,13 @@ module tb_top;
   longint time_step_value;
   omp_time_t ptp_time;
 
+  // Seconds added to the count on the port. The count alone spans 292 years,
+  // so a step to another epoch moves these instead.
+  longint time_epoch_sec;
+  int unsigned epoch_step_requests;
+  int unsigned epoch_step_applied;
+  longint epoch_step_value;
+
   function automatic omp_time_t ns_to_time(input longint t_ns);
     omp_time_t value;
     value.sec = 48'(t_ns / NsPerSecond);
@@ -69,11 +76,16 @@ module tb_top;
       next_ns = next_ns + time_step_value;
       time_step_applied <= time_step_requests;
     end
+    if (epoch_step_requests != epoch_step_applied) begin
+      time_epoch_sec <= time_epoch_sec + epoch_step_value;
+      epoch_step_applied <= epoch_step_requests;
+    end
     time_ps_frac  <= next_frac;
     time_ns_count <= next_ns;
   end
 
-  assign ptp_time = ns_to_time(time_ns_count);
+  assign ptp_time = {48'(time_ns_count / NsPerSecond) + 48'(time_epoch_sec),
+                     32'(time_ns_count % NsPerSecond)};
 
   function automatic longint now_ns();
     return time_ns_count;
@@ -92,6 +104,21 @@ module tb_top;
     @(posedge clk);
     #0;
   endtask
+
+  task automatic epoch_step(input longint delta_sec);
+    epoch_step_value = delta_sec;
+    epoch_step_requests++;
+    @(posedge clk);
+    #0;
+  endtask
+
+  // Port time of a count value in the current epoch
+  function automatic omp_time_t epoch_time(input longint t_ns);
+    omp_time_t value;
+    value = ns_to_time(t_ns);
+    value.sec += 48'(time_epoch_sec);
+    return value;
+  endfunction
 
   // PCS clock enable
   omp_speed_e pcs_speed = Speed10G;

@@ -33,20 +33,12 @@ longint unsigned cls_express_keys[$];
 // PTP time in each cycle, for arrival times
 always @(posedge clk) cls_ns_ring[cycle%ClsRingSize] = time_ns_count;
 
-// Cycle in which each CAM word write completes. The register block's stage
-// after it is not given as a number, so the table port is watched.
+// Cycle in which the latest CAM word write completes
 longint unsigned cls_cam_done_cycle;
-int unsigned cls_cam_done_count;
 bit cls_cam_writing;
-`ifdef OMP_CLS_PROBE
-always @(posedge clk) begin
-  if (u_dut.u_ing_cls.cam_tbl_req_i.valid && u_dut.u_ing_cls.cam_tbl_req_i.write &&
-      u_dut.u_ing_cls.cam_tbl_rsp_o.ready) begin
-    cls_cam_done_cycle = cycle;
-    cls_cam_done_count++;
-  end
-end
-`endif
+
+// Decisions and scoring wait while a test works out an order from the ports
+bit cls_hold;
 
 // Frames
 
@@ -192,7 +184,7 @@ function automatic void cls_resolve();
     if (!event_now.is_end) begin
       if (event_now.packet.word_cycles.size() <= event_now.header_word) break;
       if (cycle < cls_taken_cycle(event_now.packet, event_now.header_word) + 7) break;
-      if (cls_cam_writing) break;
+      if (cls_cam_writing || cls_hold) break;
       frame.arrival_cycle = cls_taken_cycle(event_now.packet, 2) + 2;
       frame.arrival_ns = cls_ns_ring[frame.arrival_cycle%ClsRingSize];
       frame.header_cycle = cls_taken_cycle(event_now.packet, event_now.header_word) + 3;
@@ -269,7 +261,7 @@ function automatic void cls_score(input rx_frame_t frame);
 endfunction
 
 always @(posedge clk) begin
-  if (cls_scoring) begin
+  if (cls_scoring && !cls_hold) begin
     cls_resolve();
     while (cls_scored < u_rx_sink.frames.size()) begin
       cls_score(u_rx_sink.frames[cls_scored]);
@@ -308,29 +300,13 @@ endtask
 
 // Configuration, written to the design and the model
 
-// One CAM word. The model takes it from the cycle the write completes, and
-// the frames behind it wait for that cycle to be known.
-int unsigned cls_cam_stage = 0;
-
+// One CAM word. The word changes at the end of the cycle before PREADY of
+// the write, and the frames behind it wait until that cycle is known.
 task automatic cls_cam_word(input int unsigned index, input int unsigned word,
                             input logic [31:0] value);
-  int unsigned done_before;
-  longint unsigned ready_cycle;
   cls_cam_writing = 1'b1;
-  done_before = cls_cam_done_count;
   apb_write(omp_cls_ref_pkg::cam_addr(index, word), value);
-  ready_cycle = cycle;
-`ifndef OMP_CLS_PROBE
-  tb_fail("the CAM write probe u_dut.u_ing_cls.cam_tbl_rsp_o is not compiled in (OMP_CLS_PROBE)");
-`endif
-  if (cls_cam_done_count != done_before + 1) begin
-    tb_fail($sformatf("CAM word %0d.%0d: %0d writes completed at the table port", index, word,
-                      cls_cam_done_count - done_before));
-  end else if (cls_cam_stage != ready_cycle - cls_cam_done_cycle) begin
-    cls_cam_stage = ready_cycle - cls_cam_done_cycle;
-    $display("CAM write: PREADY comes %0d cycle(s) after the cycle in which the write completes",
-             cls_cam_stage);
-  end
+  cls_cam_done_cycle = longint'(cycle) - 1;
   cls_ref.cam_write(index, word, value, cls_cam_done_cycle);
   cls_cam_writing = 1'b0;
 endtask

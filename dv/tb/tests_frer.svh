@@ -61,7 +61,7 @@ task automatic frer_gate_change(input int unsigned gate, input cls_sg_entry_t en
   longint request_early;
   longint request_late;
   bit matched;
-  base = ns_to_time(base_ns);
+  base = epoch_time(base_ns);
   if (!base_only) begin
     foreach (entries[j]) begin
       apb_write(omp_cls_ref_pkg::sg_admin_entry_addr(gate, j, 0), {
@@ -89,7 +89,7 @@ task automatic frer_gate_change(input int unsigned gate, input cls_sg_entry_t en
   read_cct.sec[31:0] = word;
   reg_read(omp_cls_ref_pkg::sg_addr(gate, omp_cls_ref_pkg::SgCctSecHi), word);
   read_cct.sec[47:32] = word[15:0];
-  cct = longint'(read_cct.sec) * NsPerSecond + longint'(read_cct.ns);
+  cct = (longint'(read_cct.sec) - time_epoch_sec) * NsPerSecond + longint'(read_cct.ns);
   matched = 1'b0;
   for (longint r = request_early; r <= request_late; r++)
   if (omp_cls_ref_pkg::config_change_time(base_ns, cycle_ns, r + ConfigChangeMarginNs) == cct)
@@ -117,7 +117,7 @@ endtask
 task automatic frer_gate_request(input int unsigned gate, input cls_sg_entry_t entries[$],
                                  input longint cycle_ns, input longint base_ns);
   omp_time_t base;
-  base = ns_to_time(base_ns);
+  base = epoch_time(base_ns);
   foreach (entries[j]) begin
     apb_write(omp_cls_ref_pkg::sg_admin_entry_addr(gate, j, 0), {
               24'd0, entries[j].ipv_valid, entries[j].ipv, 3'd0, entries[j].open});
@@ -162,7 +162,7 @@ task automatic frer_expect_gate(input int unsigned gate, input bit pending, inpu
       tb_fail($sformatf("%s: SG_OPER_LIST[%0d] entry %0d interval is %0d", when, gate, j, value));
   end
   if (cct >= 0) begin
-    expected_cct = ns_to_time(cct);
+    expected_cct = epoch_time(cct);
     reg_expect(omp_cls_ref_pkg::sg_addr(gate, omp_cls_ref_pkg::SgCctNs), expected_cct.ns,
                $sformatf("%s: SG_CCT_NS[%0d]", when, gate));
     reg_expect(omp_cls_ref_pkg::sg_addr(gate, omp_cls_ref_pkg::SgCctSecLo),
@@ -535,25 +535,27 @@ endtask
 
 // Sequence wrap at a reset timeout, one frame meeting the sweeper
 
-// The operation the recovery read stage takes, seen as the compute stage
-// holds it in the following cycle
-localparam logic [1:0] FrerOpDecide = 2'd0;
-localparam logic [1:0] FrerOpSweep = 2'd2;
-
-longint frer_visit_cycle[omp_cls_ref_pkg::NumRecovery];
-longint frer_decide_cycles[omp_cls_ref_pkg::NumRecovery][$];
-bit frer_probe_on;
+// Cycle that ends at the first edge with rst_n high
+longint frer_rise_cycle;
+logic frer_rst_previous;
 
 always @(posedge clk) begin
-`ifdef OMP_CLS_PROBE
-  if (frer_probe_on && u_dut.u_ing_cls.u_frer.read_q.op.valid) begin
-    if (u_dut.u_ing_cls.u_frer.read_q.op.kind == FrerOpSweep)
-      frer_visit_cycle[u_dut.u_ing_cls.u_frer.read_q.op.func] = cycle;
-    else if (u_dut.u_ing_cls.u_frer.read_q.op.kind == FrerOpDecide)
-      frer_decide_cycles[u_dut.u_ing_cls.u_frer.read_q.op.func].push_back(cycle);
-  end
-`endif
+  if (rst_n && !frer_rst_previous) frer_rise_cycle = cycle;
+  frer_rst_previous <= rst_n;
 end
+
+// Read stage cycle of the sweeper's visit of a function on an idle port.
+// The internal reset ends two edges after rst_n rises, the millisecond count
+// starts in the next cycle, a round starts in the cycle after each
+// 533,333rd cycle of the count and function f follows f + 1 cycles later.
+function automatic longint frer_visit_at(input int unsigned func, input longint round);
+  return frer_rise_cycle + 2 + round * FrerCyclesPerMs + longint'(func) + 1;
+endfunction
+
+// A decision reaches the read stage nine cycles after the edge at which the
+// link partner drives the header's completing word. The word is taken a
+// cycle later, the header follows in three and the recovery request in five.
+localparam longint FrerDecideAfterEdge = 9;
 
 // Receive clock enable at the source's edge that reads cycle value at, as
 // seen from a falling edge whose cycle value is now
@@ -605,78 +607,93 @@ task automatic frer_place(input byte unsigned data[$], input longint target,
   packet = frer_preemptable(data);
 endtask
 
+// A function whose visit in the given round meets a receive word edge with
+// the decision placed offset cycles from the visit, or -1
+function automatic int frer_meeting_func(input longint round, input int offset,
+                                         input int skip);
+  for (int f = 0; f < omp_cls_ref_pkg::NumRecovery; f++) begin
+    if (f != skip && frer_ce_at(frer_visit_at(f, round) + offset - FrerDecideAfterEdge)) return f;
+  end
+  return -1;
+endfunction
+
+// Copies seq and seq + 1 on both MACs, the preemptable copy of seq + 1
+// decided offset cycles from the visit of func that resets it. The wording
+// of the visit's phase leaves a cycle open, so the decision can come first
+// and discard the copy, or the visit first and reset the function, which
+// then takes the copy. The discard count at the port tells which.
+task automatic frer_meet(input int unsigned func, input int unsigned seq, input longint visit,
+                         input int offset);
+  byte unsigned data[$];
+  rx_mpacket_t packet;
+  logic [31:0] discarded;
+  logic [31:0] counted;
+  while (longint'(cycle) < visit - 8000) @(posedge clk);
+  cls_frame_bytes(FrerDaB, -1, 0, seq, 80, data);
+  void'(cls_express(data));
+  cls_frame_bytes(FrerDaB, -1, 0, seq, 80, data);
+  void'(cls_preemptable(data));
+  cls_frame_bytes(FrerDaB, -1, 0, seq + 1, 80, data);
+  void'(cls_express(data));
+  cls_frame_bytes(FrerDaB, -1, 0, seq + 1, 80, data);
+  frer_place(data, visit + offset - FrerDecideAfterEdge, packet);
+  cls_hold = 1'b1;
+  reg_read(omp_cls_ref_pkg::rcv_counter_addr(func, omp_cls_ref_pkg::RcvDiscarded), discarded);
+  while (longint'(cycle) < visit + 40) @(posedge clk);
+  reg_read(omp_cls_ref_pkg::rcv_counter_addr(func, omp_cls_ref_pkg::RcvDiscarded), counted);
+  if (counted == discarded + 1) begin
+    $display("sweep: function %0d, decision %0d cycle(s) from the visit due at %0d: %s", func,
+             offset, visit, "the decision went first and discarded the copy");
+    cls_hold = 1'b0;
+    while (cls_events.size() != 0) @(posedge clk);
+    cls_ref.frer[func].sweep_visit();
+  end else begin
+    if (counted != discarded)
+      tb_fail($sformatf("RCV_DISCARDED[%0d] went from %0d to %0d at the visit", func, discarded,
+                        counted));
+    $display("sweep: function %0d, decision %0d cycle(s) from the visit due at %0d: %s", func,
+             offset, visit, "the visit went first and the copy passed");
+    cls_ref.frer[func].sweep_visit();
+    cls_hold = 1'b0;
+  end
+endtask
+
 task automatic test_frer_wrap_sweep();
-  localparam int unsigned Calibration = 40;
   localparam int unsigned History = 4;
   int unsigned handles[$];
   int unsigned funcs[$];
   byte unsigned data[$];
-  rx_mpacket_t packet;
-  int func;
-  longint round_end;
-  longint offset;
+  int first;
+  int second;
+  longint round;
   longint reset_visit;
-  longint meet_visit;
+  logic [31:0] value;
   cls_setup(tx_speed_arg());
-  watchdog_cycles = cycle + 2_800_000;
+  watchdog_cycles = cycle + 2_700_000;
   frer_unchecked = 0;
-`ifndef OMP_CLS_PROBE
-  tb_fail("the recovery read stage probe is not compiled in (OMP_CLS_PROBE)");
-`endif
-  foreach (frer_visit_cycle[f]) frer_visit_cycle[f] = -1;
-  frer_probe_on = 1'b1;
 
-  // Cycles from a header word's edge to its decision in the compute stage,
-  // from one preemptable frame of a calibration function
-  cls_cam(91, FrerDaC, 1'b1, 50);
-  cls_filter(91, 0, 1'b0, -1, Calibration);
-  cls_recovery(Calibration, 8);
-  cls_frame_bytes(FrerDaC, 50, 0, 10, 80, data);
-  packet = frer_preemptable(data);
-  cls_drain();
-  if (frer_decide_cycles[Calibration].size() != 1) begin
-    tb_fail($sformatf("%0d decisions of the calibration function seen",
-                      frer_decide_cycles[Calibration].size()));
-    return;
-  end
-  offset = frer_decide_cycles[Calibration][0] -
-      longint'(packet.word_cycles[cls_header_word(data)]);
-  $display("sweep: decision in the compute stage %0d cycles after its header word's edge",
-           offset);
-
-  // A whole round of the sweeper gives every function's visit
-  round_end = longint'(cycle) + FrerCyclesPerMs + 200;
-  while (longint'(cycle) < round_end) @(posedge clk);
-
-  // A function whose visit one round after its reset visit can meet a
-  // header word, with time for three frames before the reset visit
-  func = -1;
+  // The first function is reset by the sweeper in round r, meets a frame in
+  // round r + 1 and is reset again in round r + 2. The second meets a frame
+  // in round r + 3, with the decision a cycle earlier.
   @(negedge clk);
-  for (int f = 0; f < omp_cls_ref_pkg::NumRecovery; f++) begin
-    longint visit;
-    if (f == Calibration || frer_visit_cycle[f] < 0) continue;
-    visit = frer_visit_cycle[f] + FrerCyclesPerMs;
-    while (visit < longint'(cycle) + 40_000) visit += FrerCyclesPerMs;
-    if (frer_ce_at(visit + FrerCyclesPerMs - offset)) begin
-      func = f;
-      reset_visit = visit;
-      break;
-    end
-  end
-  if (func < 0) begin
+  round = (longint'(cycle) + 40_000 - frer_rise_cycle) / FrerCyclesPerMs + 1;
+  first = frer_meeting_func(round + 1, 0, -1);
+  second = frer_meeting_func(round + 3, -1, first);
+  if (first < 0 || second < 0) begin
     tb_fail("no function's visit meets a receive word edge");
     return;
   end
-  meet_visit = reset_visit + FrerCyclesPerMs;
-  $display("sweep: function %0d visited at %0d, reset visit due at %0d, meeting a frame at %0d",
-           func, frer_visit_cycle[func], reset_visit, meet_visit);
+  reset_visit = frer_visit_at(first, round);
+  $display("sweep: function %0d reset at %0d, meeting frames at %0d and %0d", first, reset_visit,
+           frer_visit_at(first, round + 1), frer_visit_at(second, round + 3));
 
   // 65533 to 65535 pass on both MACs
   cls_cam(90, FrerDaB, 1'b0, 0);
-  cls_filter(90, 0, 1'b0, -1, func);
-  cls_recovery(func, History, 1'b0, 1);
-  handles = '{90, 91};
-  funcs = '{func, Calibration};
+  cls_filter(90, 0, 1'b0, -1, first);
+  cls_recovery(first, History, 1'b0, 1);
+  cls_recovery(second, History, 1'b0, 1);
+  handles = '{90};
+  funcs = '{first, second};
   for (int unsigned n = 65533; n <= 65535; n++) begin
     cls_frame_bytes(FrerDaB, -1, 0, n, 80, data);
     void'(cls_express(data));
@@ -684,47 +701,184 @@ task automatic test_frer_wrap_sweep();
     void'(cls_preemptable(data));
   end
   cls_drain();
-  cls_check_recovery(func, "before the timeout");
+  cls_check_recovery(first, "before the timeout");
 
-  // Idle past RESET_MS, so the next visit resets the function
+  // Idle past RESET_MS, so the visit resets the function, and not earlier
+  while (longint'(cycle) < reset_visit - 40) @(posedge clk);
+  reg_read(omp_cls_ref_pkg::rcv_addr(first, omp_cls_ref_pkg::RcvState), value);
+  if (value[31])
+    tb_fail($sformatf("function %0d reset before its visit due at %0d", first, reset_visit));
   while (longint'(cycle) < reset_visit + 100) @(posedge clk);
-  if (frer_visit_cycle[func] != reset_visit)
-    tb_fail($sformatf("function %0d visited at %0d, expected %0d after a round of %0d cycles",
-                      func, frer_visit_cycle[func], reset_visit, FrerCyclesPerMs));
-  cls_ref.frer[func].sweep_visit();
-  cls_check_recovery(func, "after the timeout");
+  cls_ref.frer[first].sweep_visit();
+  cls_check_recovery(first, "after the timeout");
 
-  // 0 and 1 on both MACs, the preemptable copy of 1 decided in the cycle
-  // of the next visit
-  while (longint'(cycle) < meet_visit - 8000) @(posedge clk);
-  cls_frame_bytes(FrerDaB, -1, 0, 0, 80, data);
-  void'(cls_express(data));
-  cls_frame_bytes(FrerDaB, -1, 0, 0, 80, data);
-  void'(cls_preemptable(data));
-  cls_frame_bytes(FrerDaB, -1, 0, 1, 80, data);
-  void'(cls_express(data));
-  cls_frame_bytes(FrerDaB, -1, 0, 1, 80, data);
-  frer_place(data, meet_visit - offset, packet);
-  while (cls_events.size() != 0) @(posedge clk);
-
-  // The decision goes ahead of the visit, which then resets the function
-  cls_ref.frer[func].sweep_visit();
-  while (longint'(cycle) < meet_visit + 20) @(posedge clk);
-  if (frer_decide_cycles[func].size() == 0 || frer_decide_cycles[func][$] != meet_visit)
-    tb_fail($sformatf("the placed frame's decision is not in the visit's cycle %0d", meet_visit));
-  $display("sweep: decision at %0d, visit seen at %0d",
-           frer_decide_cycles[func].size() ? frer_decide_cycles[func][$] : -1,
-           frer_visit_cycle[func]);
-
-  // 65535 and 2 on both MACs
+  // 0 and 1 at the next visit, then 65535 and 2 on both MACs
+  frer_meet(first, 0, frer_visit_at(first, round + 1), 0);
   for (int unsigned k = 0; k < 2; k++) begin
     cls_frame_bytes(FrerDaB, -1, 0, k == 0 ? 65535 : 2, 80, data);
     void'(cls_express(data));
     cls_frame_bytes(FrerDaB, -1, 0, k == 0 ? 65535 : 2, 80, data);
     void'(cls_preemptable(data));
   end
+  cls_drain();
+  cls_check_recovery(first, "after the wrap");
+  while (longint'(cycle) < frer_visit_at(first, round + 2) + 100) @(posedge clk);
+  cls_ref.frer[first].sweep_visit();
+  cls_check_recovery(first, "after the second timeout");
+
+  // The stream moves to the second function, 3 and 4 meet its visit
+  cls_filter(90, 0, 1'b0, -1, second);
+  frer_meet(second, 3, frer_visit_at(second, round + 3), -1);
+  cls_frame_bytes(FrerDaB, -1, 0, 5, 80, data);
+  void'(cls_express(data));
+  cls_frame_bytes(FrerDaB, -1, 0, 5, 80, data);
+  void'(cls_preemptable(data));
   cls_finish(handles, funcs);
   frer_report("wrap at the timeout");
+endtask
+
+// Stream gate restarts that the calculator refuses, from steps of
+// 2 x 10^10 s, which put the reference more than 2^64 ns from the base
+
+localparam longint SgEpochStepSec = 64'sd20_000_000_000;
+localparam longint SgEpochShortSec = 64'sd1_000_000_000;
+localparam logic [47:0] SgDaStop = 48'h02_00_5E_40_00_07;
+
+// SG_CCT_NS to SG_CCT_SEC_HI
+task automatic sg_read_cct(input int unsigned gate, output logic [31:0] values[3]);
+  for (int i = 0; i < 3; i++)
+    reg_read(omp_cls_ref_pkg::sg_addr(gate, omp_cls_ref_pkg::SgCctNs + 4 * i), values[i]);
+endtask
+
+// An epoch step whose restart the calculator refuses. The instance then
+// answers its admin state with one error counted. Nothing is sent while the
+// instances restart.
+task automatic sg_refused_step(input int unsigned gate, input longint delta_sec, input bit changed,
+                               input bit pending, input string label);
+  logic [31:0] errors;
+  logic [31:0] value;
+  cls_sg_state_t admin;
+  cls_drain();
+  apb_write(RegIrqStatus, (32'(1) << omp_cls_ref_pkg::IrqSgChanged) |
+            (32'(1) << omp_cls_ref_pkg::IrqSgError));
+  reg_read(omp_cls_ref_pkg::sg_addr(gate, omp_cls_ref_pkg::SgConfigChangeError), errors);
+  epoch_step(delta_sec);
+  wait_cycles(3000);
+  reg_expect(omp_cls_ref_pkg::sg_addr(gate, omp_cls_ref_pkg::SgConfigChangeError), errors + 1,
+             {label, ": SG_CONFIG_CHANGE_ERROR"});
+  cls_expect_irq(omp_cls_ref_pkg::IrqSgError, 1'b1, label);
+  cls_expect_irq(omp_cls_ref_pkg::IrqSgChanged, changed, label);
+  admin = cls_ref.gates[gate].admin;
+  reg_read(omp_cls_ref_pkg::sg_addr(gate, omp_cls_ref_pkg::SgStatus), value);
+  if (value[0] != pending || value[1] != admin.open || value[7] != admin.ipv_valid ||
+      (admin.ipv_valid && value[6:4] != admin.ipv))
+    tb_fail($sformatf("%s: SG_STATUS[%0d] is 0x%08h after the refused restart", label, gate,
+                      value));
+  cls_ref.gates[gate].stop(now_ns());
+  $display("stream gate %0d: %s: step of %0d s refused", gate, label, delta_sec);
+endtask
+
+task automatic test_sg_restart_refused();
+  localparam int unsigned Gate = 14;
+  int unsigned handles[$];
+  int unsigned funcs[$];
+  cls_sg_entry_t first[$];
+  cls_sg_entry_t second[$];
+  cls_sg_entry_t third[$];
+  longint cct;
+  logic [31:0] before_step[3];
+  logic [31:0] after_step[3];
+  logic [31:0] value;
+  omp_time_t expected_cct;
+  set_time(64'd1_700_000_000_000_000_000);
+  cls_setup(tx_speed_arg());
+  watchdog_cycles = cycle + 3_000_000;
+  frer_unchecked = 0;
+  apb_write(RegIrqStatus, 32'hFFFF_FFFF);
+  cls_cam(84, SgDaStop, 1'b0, 0);
+  cls_cam(85, SgDaStop, 1'b1, 300);
+  cls_filter(84, 0, 1'b0, Gate);
+  cls_filter(85, 0, 1'b0, Gate);
+  handles = '{84, 85};
+  cls_gate_admin(Gate, 1'b1, 1'b1, 6);
+  first = '{cls_entry(1, 3000, 2), cls_entry(0, 2000)};
+  second = '{cls_entry(0, 1500), cls_entry(1, 2500, 3)};
+  third = '{cls_entry(1, 4000, 5), cls_entry(0, 2000)};
+
+  // A running list
+  frer_gate_change(Gate, first, 5000, 0, now_ns() + 30_000, cct);
+  frer_two_gate_traffic(Gate, SgDaStop, Gate, SgDaStop, cct + 30_000);
+
+  // A step the calculator takes. It is a whole number of cycles, so the
+  // list carries on on its grid.
+  cls_drain();
+  reg_read(omp_cls_ref_pkg::sg_addr(Gate, omp_cls_ref_pkg::SgConfigChangeError), value);
+  epoch_step(SgEpochShortSec);
+  wait_cycles(3000);
+  reg_expect(omp_cls_ref_pkg::sg_addr(Gate, omp_cls_ref_pkg::SgConfigChangeError), value,
+             "SG_CONFIG_CHANGE_ERROR after a step of 10^9 s");
+  frer_two_gate_traffic(Gate, SgDaStop, Gate, SgDaStop, now_ns() + 20_000);
+  cls_drain();
+  foreach (handles[i]) cls_check_stream(handles[i], "step of 10^9 s");
+
+  // A step with nothing pending
+  sg_read_cct(Gate, before_step);
+  sg_refused_step(Gate, SgEpochStepSec, 1'b0, 1'b0, "running list");
+  frer_expect_gate(Gate, 1'b0, -1, first, "running list stopped");
+  sg_read_cct(Gate, after_step);
+  if (after_step != before_step) tb_fail("SG_CCT changed by the refused restart");
+  frer_two_gate_traffic(Gate, SgDaStop, Gate, SgDaStop, now_ns() + 20_000);
+  cls_drain();
+  foreach (handles[i]) cls_check_stream(handles[i], "running list stopped");
+
+  // Software starts a list again in the new epoch, then a change pending
+  // well ahead and a step back
+  frer_gate_change(Gate, second, 4000, 0, now_ns() + 30_000, cct);
+  frer_two_gate_traffic(Gate, SgDaStop, Gate, SgDaStop, cct + 20_000);
+  frer_gate_change(Gate, third, 6000, 0, now_ns() + 150_000, cct);
+  frer_two_gate_traffic(Gate, SgDaStop, Gate, SgDaStop, now_ns() + 8000);
+  sg_refused_step(Gate, -SgEpochStepSec, 1'b0, 1'b1, "pending change ahead");
+  frer_expect_gate(Gate, 1'b1, -1, second, "pending change ahead");
+  frer_two_gate_traffic(Gate, SgDaStop, Gate, SgDaStop, now_ns() + 15_000);
+  cls_drain();
+  foreach (handles[i]) cls_check_stream(handles[i], "pending change ahead");
+
+  // Forward again before the CCT, which leaves the change waiting, and the
+  // pending list then starts at its CCT
+  reg_read(omp_cls_ref_pkg::sg_addr(Gate, omp_cls_ref_pkg::SgConfigChangeError), value);
+  epoch_step(SgEpochStepSec);
+  wait_cycles(3000);
+  reg_expect(omp_cls_ref_pkg::sg_addr(Gate, omp_cls_ref_pkg::SgConfigChangeError), value,
+             "SG_CONFIG_CHANGE_ERROR after a step while a list waits");
+  frer_expect_gate(Gate, 1'b1, cct, second, "step while a list waits");
+  frer_two_gate_traffic(Gate, SgDaStop, Gate, SgDaStop, cct + 30_000);
+  cls_drain();
+  foreach (handles[i]) cls_check_stream(handles[i], "pending list started");
+  cls_expect_irq(omp_cls_ref_pkg::IrqSgChanged, 1'b1, "pending list started");
+  frer_expect_gate(Gate, 1'b0, cct, third, "pending list started");
+
+  // A step forward past the CCT of a pending change: the change takes
+  // effect and then stops
+  frer_gate_change(Gate, second, 4000, 0, now_ns() + 100_000, cct);
+  frer_two_gate_traffic(Gate, SgDaStop, Gate, SgDaStop, now_ns() + 8000);
+  expected_cct = epoch_time(cct);
+  cls_drain();
+  cls_ref.gates[Gate].cancel_pending(now_ns());
+  sg_refused_step(Gate, SgEpochStepSec, 1'b1, 1'b0, "pending change passed");
+  frer_expect_gate(Gate, 1'b0, -1, second, "pending change passed");
+  sg_read_cct(Gate, after_step);
+  if (after_step != '{expected_cct.ns, expected_cct.sec[31:0], {16'd0, expected_cct.sec[47:32]}})
+    tb_fail($sformatf("SG_CCT reads %0d s %0d ns after the change took effect and stopped",
+                      {after_step[2][15:0], after_step[1]}, after_step[0]));
+  frer_two_gate_traffic(Gate, SgDaStop, Gate, SgDaStop, now_ns() + 15_000);
+
+  // And once more a list from a ConfigChange
+  frer_gate_change(Gate, first, 5000, 0, now_ns() + 30_000, cct);
+  frer_two_gate_traffic(Gate, SgDaStop, Gate, SgDaStop, cct + 20_000);
+  reg_expect(omp_cls_ref_pkg::sg_addr(Gate, omp_cls_ref_pkg::SgConfigChangeError), 3,
+             "SG_CONFIG_CHANGE_ERROR at the end");
+  cls_finish(handles, funcs);
+  frer_report("stream gate restart refused");
 endtask
 
 task automatic run_frer_test(input string name, output bit found);
@@ -732,5 +886,6 @@ task automatic run_frer_test(input string name, output bit found);
   if (name.substr(0, 17) == "frer_gate_counters") test_frer_gate_counters();
   else if (name.substr(0, 14) == "frer_sg_replace") test_frer_sg_replace();
   else if (name.substr(0, 14) == "frer_wrap_sweep") test_frer_wrap_sweep();
+  else if (name.substr(0, 17) == "sg_restart_refused") test_sg_restart_refused();
   else found = 1'b0;
 endtask

@@ -113,7 +113,7 @@ task automatic gcl_read_time(input logic [15:0] addr, output longint t_ns);
   reg_read(addr, ns);
   reg_read(addr + 16'd4, sec_lo);
   reg_read(addr + 16'd8, sec_hi);
-  t_ns = longint'({sec_hi[15:0], sec_lo}) * NsPerSecond + longint'(ns);
+  t_ns = (longint'({sec_hi[15:0], sec_lo}) - time_epoch_sec) * NsPerSecond + longint'(ns);
 endtask
 
 // Speed, egress latency and gate enable
@@ -175,7 +175,7 @@ task automatic gcl_change(input longint base_ns, output longint cct);
   int unsigned poll_start;
   longint unsigned seconds;
 
-  seconds = longint'(base_ns) / NsPerSecond;
+  seconds = longint'(base_ns) / NsPerSecond + time_epoch_sec;
   apb_write(RegAdminBaseNs, 32'(base_ns % NsPerSecond));
   apb_write(RegAdminBaseSecLo, seconds[31:0]);
   apb_write(RegAdminBaseSecHi, {16'd0, seconds[47:32]});
@@ -1864,6 +1864,245 @@ task automatic gcl_test_always_open();
   gcl_check_timing($sformatf("always_open_%s", gcl_speed_text(gcl_speed)), from_ns, now_ns());
 endtask
 
+// Restarts that the calculator refuses. A step of 2 x 10^10 s puts the
+// reference more than 2^64 ns from the running list's base, either way.
+localparam longint GclEpochStepSec = 64'sd20_000_000_000;
+localparam bit [7:0] GclStopGates = 8'hC3;
+
+// A step of 10^9 s stays inside the calculator's range and is a whole
+// number of every cycle time of 1000 ns or 31.25 us, so the list restarts
+// on the grid it had
+localparam longint GclEpochShortSec = 64'sd1_000_000_000;
+
+// OPER_LIST_LEN to CCT_SEC_HI
+task automatic gcl_read_oper(output logic [31:0] values[9]);
+  reg_read(RegOperListLen, values[0]);
+  reg_read(RegOperCycleTime, values[1]);
+  reg_read(RegOperCycleExt, values[2]);
+  reg_read(RegOperBaseNs, values[3]);
+  reg_read(RegOperBaseSecLo, values[4]);
+  reg_read(RegOperBaseSecHi, values[5]);
+  reg_read(RegCctNs, values[6]);
+  reg_read(RegCctSecLo, values[7]);
+  reg_read(RegCctSecHi, values[8]);
+endtask
+
+function automatic void gcl_expect_oper(input logic [31:0] values[9],
+                                        input logic [31:0] expected[9], input string label);
+  for (int i = 0; i < 9; i++) begin
+    if (values[i] !== expected[i])
+      tb_fail($sformatf("%s: operational register 0x%04h reads 0x%08h, expected 0x%08h", label,
+                        RegOperListLen + 16'(4 * i), values[i], expected[i]));
+  end
+endfunction
+
+// Operational registers of a list that took effect in the current epoch
+function automatic void gcl_oper_of(input int unsigned length, input longint unsigned cycle_ns,
+                                    input longint base_ns, input longint cct,
+                                    output logic [31:0] values[9]);
+  omp_time_t base;
+  omp_time_t change;
+  base = epoch_time(base_ns);
+  change = epoch_time(cct);
+  values = '{32'(length), 32'(cycle_ns), 32'd0, base.ns, base.sec[31:0], {16'd0, base.sec[47:32]},
+             change.ns, change.sec[31:0], {16'd0, change.sec[47:32]}};
+endfunction
+
+// An epoch step whose restart the calculator refuses. Once RESTARTING
+// clears the gates stand at their admin states with one error counted.
+task automatic gcl_refused_step(input longint delta_sec, input bit changed, input bit pending,
+                                input longint unsigned cycle_ns, input string label);
+  logic [31:0] errors;
+  logic [31:0] status;
+  logic [31:0] irq_status;
+  int unsigned step_cycle;
+  int unsigned clear_cycle;
+  int unsigned wrong;
+  bit restart_seen;
+  apb_write(RegIrqStatus, 32'h3);
+  reg_read(RegConfigChangeError, errors);
+  step_cycle = cycle;
+  epoch_step(delta_sec);
+  restart_seen = 1'b0;
+  fork
+    begin
+      while (tx_gate_state !== GclStopGates && cycle < step_cycle + GclWireRestartCycles)
+        @(negedge clk);
+      $display("gcl: %s: admin states on the port %0d cycles after the step", label,
+               cycle - step_cycle);
+    end
+  join_none
+  forever begin
+    reg_read(RegGclStatus, status);
+    if (status[2]) restart_seen = 1'b1;
+    else if (restart_seen) break;
+    if (cycle > step_cycle + GclWireRestartCycles) break;
+  end
+  clear_cycle = cycle;
+  if (!restart_seen || status[2]) begin
+    tb_fail($sformatf("%s: RESTARTING %s", label, restart_seen ? "stays high" : "never seen"));
+  end else begin
+    $display("gcl: %s: step of %0d s, RESTARTING clear %0d cycles after it", label, delta_sec,
+             clear_cycle - step_cycle);
+  end
+  if (status[15:8] != GclStopGates) begin
+    tb_fail($sformatf("%s: OPER_GATE_STATES %02h with RESTARTING clear", label, status[15:8]));
+    for (int i = 0; i < 40 && status[15:8] != GclStopGates; i++) reg_read(RegGclStatus, status);
+    $display("gcl: %s: OPER_GATE_STATES reads %02h %0d cycles after RESTARTING was seen clear",
+             label, status[15:8], cycle - clear_cycle);
+  end
+  if (status[0] != pending) tb_fail($sformatf("%s: CONFIG_PENDING is %0b", label, status[0]));
+  reg_expect(RegConfigChangeError, errors + 1, {label, ": CONFIG_CHANGE_ERROR"});
+  reg_read(RegIrqStatus, irq_status);
+  if (!irq_status[1]) tb_fail($sformatf("%s: IRQ_STATUS.CONFIG_ERROR not set", label));
+  if (irq_status[0] != changed)
+    tb_fail($sformatf("%s: IRQ_STATUS.CONFIG_CHANGED is %0b", label, irq_status[0]));
+
+  // Admin states on the port for two cycles of the stopped list
+  wrong = 0;
+  repeat (int'(2 * cycle_ns * 1000 / ClockPeriodPs)) begin
+    @(negedge clk);
+    if (tx_gate_state !== GclStopGates && wrong++ == 0)
+      tb_fail($sformatf("%s: gates %02h at %0d after the refused restart", label, tx_gate_state,
+                        now_ns()));
+  end
+  reg_read(RegGclStatus, status);
+  if (status[15:8] != GclStopGates)
+    tb_fail($sformatf("%s: OPER_GATE_STATES still %02h %0d cycles after the refused restart",
+                      label, status[15:8], cycle - clear_cycle));
+endtask
+
+task automatic gcl_test_restart_refused();
+  gcl_entry_t flat[$];
+  gcl_entry_t mill[$];
+  gcl_entry_t subs[16][$];
+  longint unsigned flat_cycle;
+  longint unsigned mill_cycle;
+  longint cct;
+  longint base;
+  longint from_ns;
+  int unsigned latency;
+  logic [31:0] oper_before[9];
+  logic [31:0] oper_after[9];
+  logic [31:0] expected[9];
+  logic [31:0] value;
+  bit restart_seen;
+
+  if (!$value$plusargs("LATENCY=%d", latency)) latency = 0;
+  set_time(64'd1_700_000_000_000_000_000);
+  gcl_setup(gcl_speed, latency, GclStopGates);
+  gcl_empty_subs(subs);
+  gcl_list_flat(flat, flat_cycle);
+  gcl_list_mill(mill, mill_cycle);
+
+  // A running list and a step with nothing pending
+  gcl_load(flat, subs, flat_cycle, 0);
+  from_ns = now_ns();
+  gcl_recording = 1'b1;
+  gcl_change(gcl_align(now_ns() + 25_000, 1000), cct);
+  gcl_wait_until(cct + 20_000);
+  gcl_recording = 1'b0;
+  gcl_check_timing("restart_refused_first", from_ns, now_ns());
+  gcl_read_oper(oper_before);
+  gcl_refused_step(GclEpochStepSec, 1'b0, 1'b0, flat_cycle, "running list");
+  gcl_read_oper(oper_after);
+  gcl_expect_oper(oper_after, oper_before, "running list");
+
+  // Software starts a list again in the new epoch
+  gcl_ref = new();
+  gcl_ref.admin_gate_states = GclStopGates;
+  gcl_changes.delete();
+  gcl_load(mill, subs, mill_cycle, 0);
+  from_ns = now_ns();
+  gcl_recording = 1'b1;
+  gcl_change(gcl_align(now_ns() + 25_000, 1000), cct);
+  gcl_wait_until(cct + 2 * longint'(mill_cycle));
+  gcl_recording = 1'b0;
+  gcl_check_timing("restart_refused_again", from_ns, now_ns());
+
+  // A step the calculator takes
+  reg_read(RegConfigChangeError, value);
+  epoch_step(GclEpochShortSec);
+  restart_seen = 1'b0;
+  for (int i = 0; i < 2000; i++) begin
+    reg_read(RegGclStatus, oper_after[0]);
+    if (oper_after[0][2]) restart_seen = 1'b1;
+    else if (restart_seen) break;
+  end
+  if (!restart_seen || oper_after[0][2])
+    tb_fail($sformatf("RESTARTING %s after a step of 10^9 s",
+                      restart_seen ? "stays high" : "never seen"));
+  reg_expect(RegConfigChangeError, value, "CONFIG_CHANGE_ERROR after a step of 10^9 s");
+  gcl_changes.delete();
+  from_ns = now_ns() + 200;
+  gcl_recording = 1'b1;
+  gcl_wait_until(from_ns + 2 * longint'(mill_cycle));
+  gcl_recording = 1'b0;
+  gcl_check_timing("restart_taken", from_ns, now_ns());
+
+  // A step back with a change pending, whose CCT stays ahead
+  gcl_load(flat, subs, flat_cycle, 0);
+  base = gcl_align(now_ns() + 150_000, 1000);
+  gcl_change(base, cct);
+  if (cct != base) tb_fail($sformatf("CCT %0d for a base %0d ahead of the margin", cct, base));
+  gcl_read_oper(oper_before);
+  gcl_refused_step(-GclEpochStepSec, 1'b0, 1'b1, mill_cycle, "pending change ahead");
+  gcl_read_oper(oper_after);
+  gcl_expect_oper(oper_after, oper_before, "pending change ahead");
+
+  // Forward again before the CCT, which leaves the change waiting
+  reg_read(RegConfigChangeError, value);
+  epoch_step(GclEpochStepSec);
+  wait_cycles(400);
+  reg_expect(RegConfigChangeError, value, "CONFIG_CHANGE_ERROR after a step while a list waits");
+  reg_read(RegGclStatus, value);
+  if (value[15:8] != GclStopGates || !value[0] || value[2])
+    tb_fail($sformatf("GCL_STATUS 0x%08h after a step while a list waits", value));
+
+  // The pending list starts at its CCT like a first list. Its base lies
+  // ahead of the margin, so any request time gives the same CCT.
+  gcl_ref = new();
+  gcl_ref.admin_gate_states = GclStopGates;
+  gcl_ref.set_list(flat, subs, base, flat_cycle, 0);
+  if (gcl_ref.config_change(base - ConfigChangeMarginNs - 1000) != cct)
+    tb_fail("model: the pending list starts at another CCT");
+  gcl_changes.delete();
+  from_ns = now_ns();
+  gcl_recording = 1'b1;
+  gcl_wait_until(cct + 3 * longint'(flat_cycle));
+  gcl_recording = 1'b0;
+  gcl_check_timing("restart_refused_pending", from_ns, now_ns());
+  reg_read(RegIrqStatus, value);
+  if (!value[0]) tb_fail("IRQ_STATUS.CONFIG_CHANGED not set by the pending list");
+  gcl_oper_of(flat.size(), flat_cycle, base, cct, expected);
+  gcl_read_oper(oper_after);
+  gcl_expect_oper(oper_after, expected, "pending list started");
+
+  // A step forward past the CCT of a pending change: the change takes
+  // effect and then stops
+  gcl_load(mill, subs, mill_cycle, 0);
+  base = gcl_align(now_ns() + 100_000, 1000);
+  gcl_change(base, cct);
+  gcl_oper_of(mill.size(), mill_cycle, base, cct, expected);
+  gcl_refused_step(GclEpochStepSec, 1'b1, 1'b0, flat_cycle, "pending change passed");
+  gcl_read_oper(oper_after);
+  gcl_expect_oper(oper_after, expected, "pending change passed");
+  gcl_wait_not_busy();
+
+  // And once more a list from a ConfigChange
+  gcl_ref = new();
+  gcl_ref.admin_gate_states = GclStopGates;
+  gcl_changes.delete();
+  gcl_load(flat, subs, flat_cycle, 0);
+  from_ns = now_ns();
+  gcl_recording = 1'b1;
+  gcl_change(gcl_align(now_ns() + 25_000, 1000), cct);
+  gcl_wait_until(cct + 3 * longint'(flat_cycle));
+  gcl_recording = 1'b0;
+  gcl_check_timing("restart_refused_last", from_ns, now_ns());
+  reg_expect(RegConfigChangeError, 3, "CONFIG_CHANGE_ERROR at the end");
+endtask
+
 task automatic run_gcl_test(input string name, output bit found);
   string stem;
   found = 1'b1;
@@ -1892,6 +2131,7 @@ task automatic run_gcl_test(input string name, output bit found);
     "gcl_guard_cct": gcl_test_guard_cct();
     "gcl_hold_cct": gcl_test_hold_cct();
     "gcl_always_open": gcl_test_always_open();
+    "gcl_restart_refused": gcl_test_restart_refused();
     default: found = 1'b0;
   endcase
 endtask
