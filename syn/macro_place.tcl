@@ -88,6 +88,19 @@ foreach band {bottom top} {
       }
       place_macro -macro_name $name -orientation MY \
         -location [list [expr {double($x) / $dbu}] [expr {double($y) / $dbu}]]
+
+      # The router put the vias of adjacent register file pins, 0.144 um
+      # apart, on the one M5 track at the pin edge, where their line ends
+      # broke the keep-out rule. We block M5 from 0.1 um inside to 0.3 um
+      # outside that edge, so the pins leave on M4 and the vias land in the halo.
+      set inst [$block findInst $name]
+      if {[string match fakeregfile* [[$inst getMaster] getName]]} {
+        set box [$inst getBBox]
+        set pin_edge [expr {double([$box xMax]) / $dbu}]
+        create_obstruction -layer M5 -region [list [expr {$pin_edge - 0.1}] \
+          [expr {double([$box yMin]) / $dbu}] [expr {$pin_edge + 0.3}] [expr {double([$box yMax]) / $dbu}]]
+      }
+
       if {$band eq "bottom"} {
         set y [snap [expr {$y + $height + 2 * $halo}] $row_height]
       } else {
