@@ -102,8 +102,7 @@ runs outside CI. A ``make`` target in a row names its own run.
      - minor
      - The throughput target counts the R-tag in the 64 bytes
      - ``tx_throughput_10g``, ``cls_b2b_10g`` (2,000 frames with R-tags in
-       both directions), ``cls_b2b_100k`` (100,000 frames, outside CI, last
-       run before this release's receive-side changes)
+       both directions), ``cls_b2b_100k`` (100,000 frames, outside CI)
    * - Arrays too large for their macros
      - minor
      - List RAM two macros wide, one descriptor per 8 lines, recovery state
@@ -344,7 +343,28 @@ runs outside CI. A ``make`` target in a row names its own run.
        register files
      - moderate
      - Columns in two bands along the bottom and top edges, ports on the side
-       edges, a second detailed route. 4 violations remain
-     - Partly. ``make pnr`` ran on the RTL before this release's receive-side
-       and timing changes and still reports 4 violations, which the README
-       lists as a known issue
+       edges, a second detailed route. The last 4 violations were line ends
+       of adjacent register file pins stacked on the M5 track of the pin
+       edge, so an M5 obstruction along each register file's pin edge makes
+       the pins leave on M4
+     - ``make pnr`` (0 violations, setup and hold met at both corners)
+   * - After a time-step restart that the calculator refused, ``RESTARTING``
+       cleared two cycles before ``OPER_GATE_STATES`` showed the admin states
+     - minor
+     - ``RESTARTING`` stays up for eight cycles after the refusal, by which
+       time the admin states are on the wire
+     - ``gcl_restart_refused_10g``, ``gcl_restart_refused_1g`` (steps to
+       another epoch), ``sg_restart_refused_10g``, ``sg_restart_refused_1g``
+   * - A write that cleared ``SG_CONFIG_CHANGE_ERROR`` in the cycle of a
+       refusal lost that refusal, unlike every other counter
+     - minor
+     - The clear keeps an event of its own cycle
+     - ``unit-stream_gate`` (the clear swept across the refusal, one cycle a
+       round)
+   * - The equivalence check of the whole port gave no answer, because the
+       synchronized reset flop has no partner of its own in the reference
+     - moderate
+     - The check of the synthesized netlist runs with the control rule off
+       and plain controls instead, and the routed netlist is proved against
+       the synthesized one register by register
+     - ``make equiv``

@@ -585,8 +585,11 @@ Mutants
 ``dv/mutants/mutants.tsv`` holds the deliberate one-line faults drawn by
 ``draw_mutants.py``, half in control logic, with the unit test that must catch
 each. ``make mutants-ci`` applies each to a copy of the RTL and runs that test.
-A survivor needs a new test or an equivalence proof (``make mutants-equiv``,
-from the reset state). Mutant M05 left the table because its line is gone.
+A survivor needs a new test, a waiver with its reason in ``waivers.tsv``, or
+an equivalence proof (``make mutants-equiv``, from the reset state). A
+decided proof writes a row in ``proofs.tsv`` with hashes of its job, the
+mutated file and the original files it reads, and ``make mutants-ci`` counts
+a survivor as proved only while that row matches the current files. Mutant M05 left the table because its line is gone.
 Rows follow their lines when edits move them. M16's line was rewrapped when
 selection took its sizes from the configuration struct, and the row now
 names the rewrapped line with the same fault.
@@ -664,11 +667,13 @@ each frame's slot from the link partner's clock enable and then set the
 list's change times from the PTP time of the arrival cycle, so that the
 arrival falls one cycle before, in the cycle of or one cycle after a change.
 Every classifier and FRER test prints how many frames it left unchecked, and
-the count is 0 in each. Two points are still taken from the design through
-the decision probe rather than from the ports: the cycle of a CAM word write
-(the specification now fixes it as the cycle before PREADY, so the probe can
-go) and the cycle of a sweeper visit in ``frer_wrap_sweep_*``, which places
-one frame only. The stream gate tests write ``SG_CTRL`` only with no frame
+the count is 0 in each. The CAM word write is taken as the cycle before
+PREADY of its register write. ``frer_wrap_sweep_*`` works out the sweeper's
+visit from its count after reset, and because the specification fixes that
+phase only to within a cycle, it places one decision at the computed visit
+and one a cycle earlier and reads from ``RCV_DISCARDED`` which went first.
+Only ``cls_latency_*`` still reads the decision through a probe, because a
+passed frame's decision is not visible at a port. The stream gate tests write ``SG_CTRL`` only with no frame
 in flight and send no frame for 3,000 cycles after a time step, because the
 specification gives neither which lookups see a new ``SG_CTRL`` value nor a
 bound on one instance's restart.
@@ -761,11 +766,14 @@ fabric ``ready`` and ``valid``, the XGMII transmit control lanes,
 still unknown. Most of these have no reset and hold data (FIFO and list
 storage, pipeline registers).
 
-``make equiv`` proves a netlist equal to the RTL from a reset held for two
-cycles, with the RAM macros compared at their pins and the stages of the
-synthesis run as hints. Where the reference reports unknown values in the
-RTL, they are taken as don't-cares and the result says so. By default it
-takes the routed netlist. ``make equiv-units`` synthesizes each unit
+``make equiv`` proves the routed netlist equal to the RTL in two links. The
+synthesized netlist that layout read is proved against the RTL from a reset
+held for two cycles, with the RAM macros compared at their pins and the
+stages of the synthesis run as hints. Where the reference reports unknown
+values in the RTL, they are taken as don't-cares and the result says so. The
+routed netlist is then proved against that netlist register by register,
+since the router keeps every register under its name. Only a decided answer
+passes. ``make equiv-units`` synthesizes each unit
 instantiated in ``omp_tsn_port`` on its own and proves each netlist, which
 leaves out the port's wiring and is not the netlist that goes to layout.
 
@@ -774,11 +782,11 @@ layout back at the slow (WC) and fast (BC) corners. It fails unless every
 signal net is routed, the router reports no violation, every port but the
 clock has both a minimum and a maximum delay, and setup and hold slack are
 not negative at either corner. The port is laid out at its full size, not at
-reduced sizes or unit by unit, because a run completes in about an hour on
+reduced sizes or unit by unit, because a run completes in under an hour on
 four threads. The RAM macros stand in columns along the bottom and top
-edges of the core, and the pins are on the left and right edges. Both runs
-below were made on the RTL before the receive-side and timing changes of
-this release.
+edges of the core, and the pins are on the left and right edges. The first
+two runs below were made on the RTL before the receive-side and timing
+changes of this release, the third on its final RTL.
 
 .. list-table::
    :header-rows: 1
@@ -804,3 +812,10 @@ this release.
      - +45.5 ps
      - +845.5 ps
      - +16.5 ps
+   * - Third, an M5 obstruction along each register file's pin edge
+     - 0
+     - 0
+     - +273.1 ps
+     - +47.7 ps
+     - +855.7 ps
+     - +16.0 ps
