@@ -4,6 +4,7 @@
 With --tests-only the same runs are only judged."""
 
 import argparse
+import importlib.util
 import os
 import re
 import shlex
@@ -27,8 +28,21 @@ def cores():
     return len(os.sched_getaffinity(0))
 
 
+# C++ optimization. Most unit testbenches inline their tasks into megabytes of
+# C++ and run their seeds in seconds, so their models stay at -O0. The units
+# listed here run long seeds, which took up to nine times longer at -O0, and
+# are compiled at -O1 like the top level. Code that runs once (Slow) is
+# compiled at -O0. The run-time library is compiled at -O2, once in the
+# top-level build, and every unit build links those objects.
+OPT_TOP = "-O1"
+OPT_UNIT = "-O0"
+OPT_SLOW = "-O0"
+OPT_GLOBAL = "-O2"
+UNITS_AT_O1 = {"eq_mgr", "frer_gen", "gcl_sched", "gcl_walker", "ing_buf", "mm_tx", "stream_gate"}
+
+
 def verilator_command(top, filelists, obj, jobs, keep_calls):
-    command = ["verilator", "--cc", "--exe", "--build", "--timing", "--assert",
+    command = ["verilator", "--cc", "--exe", "--timing", "--assert",
                "--coverage-line", "--coverage-user"]
     # The top-level testbench keeps its tasks and functions as calls. Inlined,
     # its tests made one coroutine of 600,000 lines that took over an hour to
@@ -38,17 +52,42 @@ def verilator_command(top, filelists, obj, jobs, keep_calls):
     # design from a task, which a call cannot do.
     if keep_calls:
         command += ["-fno-inline-funcs", "-Wno-IMPURE"]
-    # Small C++ files at -O1 compile in parallel. X is random at startup and
-    # in X assignments, seeded per run.
-    command += ["-j", str(jobs), "--build-jobs", str(jobs),
-                "--output-split", "20000", "--output-split-cfuncs", "2000",
-                "-CFLAGS", "-O1" if keep_calls else "-O0",
+    # Small C++ files compile in parallel. X is random at startup and in X
+    # assignments, seeded per run.
+    command += ["-j", str(jobs), "--output-split", "20000", "--output-split-cfuncs", "2000",
                 "--x-assign", "unique", "--x-initial", "unique",
                 "--timescale", "1ns/1ps", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                 "--top-module", top, "--prefix", "Vsim", "-Mdir", str(obj), "-o", "sim",
                 str(HERE / "verilator.vlt"), str(HERE / "sim_main.cpp")]
     for filelist in filelists:
         command += ["-f", str(filelist)]
+    return command
+
+
+def runtime_classes(obj):
+    """Run-time library files that a verilated model needs, from its class list."""
+    names, taking = [], False
+    for line in (obj / "Vsim_classes.mk").read_text().splitlines():
+        if line.startswith("VM_GLOBAL_"):
+            taking = True
+        elif taking and line.strip().rstrip("\\").strip():
+            names.append(line.strip().rstrip("\\").strip())
+        else:
+            taking = False
+    return names
+
+
+def make_command(obj, jobs, runtime, opt_fast):
+    """The C++ build of a verilated model. Run-time objects found in runtime
+    (name to object file) are linked from there instead of compiled again."""
+    command = ["make", "-C", str(obj), "-f", "Vsim.mk", "-j", str(jobs),
+               f"OPT_FAST={opt_fast}", f"OPT_SLOW={OPT_SLOW}", f"OPT_GLOBAL={OPT_GLOBAL}"]
+    if runtime:
+        needed = runtime_classes(obj)
+        command += ["VM_GLOBAL_FAST=" + " ".join(name for name in needed if name not in runtime),
+                    "VM_GLOBAL_SLOW=",
+                    "VM_USER_LDFLAGS=" + " ".join(str(runtime[name]) for name in needed
+                                                  if name in runtime)]
     return command
 
 
@@ -65,28 +104,46 @@ def stale(binary, filelists):
     return any(path.exists() and path.stat().st_mtime > built for path in sources)
 
 
-def compile_testbench(name, top, filelists, folder, jobs, reuse, keep_calls=False):
+def compile_testbench(name, top, filelists, folder, jobs, reuse, opt_fast, keep_calls=False,
+                      runtime=None):
     """Verilate and compile one testbench, return (binary or None, seconds)."""
     folder.mkdir(parents=True, exist_ok=True)
-    binary = folder / "obj" / "sim"
-    command = verilator_command(top, filelists, folder / "obj", jobs, keep_calls)
-    stamp = folder / "obj" / "command.txt"
-    if (reuse and binary.exists() and stamp.exists()
-            and stamp.read_text() == shlex.join(command) + "\n" and not stale(binary, filelists)):
-        return binary, 0.0
+    obj = folder / "obj"
+    binary = obj / "sim"
+    command = verilator_command(top, filelists, obj, jobs, keep_calls)
+    stamp = obj / "command.txt"
+    if reuse and binary.exists() and stamp.exists() and not stale(binary, filelists):
+        build = make_command(obj, jobs, runtime, opt_fast)
+        if stamp.read_text() == shlex.join(command) + "\n" + shlex.join(build) + "\n":
+            return binary, 0.0
     # Files of an earlier build would only mislead
-    shutil.rmtree(folder / "obj", ignore_errors=True)
+    shutil.rmtree(obj, ignore_errors=True)
     start = time.monotonic()
     with open(folder / "build.log", "w") as log:
         returncode, cpu = run_measured(command, log, None)
+        build = []
+        if returncode == 0:
+            build = make_command(obj, jobs, runtime, opt_fast)
+            log.write(shlex.join(build) + "\n")
+            log.flush()
+            returncode, more = run_measured(build, log, None)
+            cpu += more
     seconds = time.monotonic() - start
     CPU_SECONDS[0] += cpu
     ok = returncode == 0 and binary.exists()
     if ok:
-        stamp.write_text(shlex.join(command) + "\n")
+        stamp.write_text(shlex.join(command) + "\n" + shlex.join(build) + "\n")
     print(f"{'built' if ok else 'BUILD FAILED'} {name} in {seconds:.0f} s on {jobs} jobs,"
           f" {cpu:.0f} CPU s ({folder / 'build.log'})", flush=True)
     return (binary if ok else None), seconds
+
+
+def shared_runtime(obj):
+    """Run-time objects of a finished build, by name, for the other builds to link."""
+    if not (obj / "sim").exists():
+        return {}
+    return {name: obj / f"{name}.o" for name in runtime_classes(obj)
+            if (obj / f"{name}.o").exists()}
 
 
 # CPU seconds of every build and run, children included
@@ -169,15 +226,38 @@ def read_lists(paths, known_verilator):
     return tests
 
 
+# The frame library is built in this process, one test at a time. As a script
+# of its own per test, most of its CPU time went into importing scapy.
+FRAMES = {}
+FRAMES_LOCK = threading.Lock()
+
+
+def write_frames(seed, prefix):
+    """Write a test's frame library, return None or the reason it failed."""
+    with FRAMES_LOCK:
+        started = time.thread_time()
+        try:
+            if not FRAMES:
+                spec = importlib.util.spec_from_file_location(
+                    "gen_frames", ROOT / "dv" / "scripts" / "gen_frames.py")
+                module = importlib.util.module_from_spec(spec)
+                spec.loader.exec_module(module)
+                FRAMES["module"] = module
+            FRAMES["module"].write_library(seed, prefix)
+            return None
+        except Exception as problem:
+            return f"{type(problem).__name__}: {problem}"
+        finally:
+            CPU_SECONDS[0] += time.thread_time() - started
+
+
 def run_top(binary, test, build, timeout):
     name, seed, plusargs, known = test
     folder = build / "top" / name
     folder.mkdir(parents=True, exist_ok=True)
-    with open(folder / "frames.log", "w") as log:
-        returncode, cpu = run_measured([sys.executable, "dv/scripts/gen_frames.py", "--seed",
-                                        str(seed), "--out", str(folder / "frames")], log, None)
-    CPU_SECONDS[0] += cpu
-    if returncode != 0:
+    problem = write_frames(seed, str(folder / "frames"))
+    (folder / "frames.log").write_text(f"{problem}\n" if problem else "")
+    if problem:
         return dict(name=name, status="FAIL", cause="frames", seconds=0.0, known=known,
                     folder=folder)
 
@@ -530,7 +610,7 @@ def main():
     # One top-level binary for every test
     rtl = [args.rtl_f, args.macro_f]
     top_binary, top_seconds = compile_testbench("top", "tb_top", rtl + [args.tb_f], build / "top",
-                                                args.jobs, args.reuse, keep_calls=True)
+                                                args.jobs, args.reuse, OPT_TOP, keep_calls=True)
 
     # Every top-level test from the one binary, the longest first, and beside
     # them every unit testbench, built on one job and then run seed by seed
@@ -542,9 +622,12 @@ def main():
     if only:
         units = [unit for unit in units if only.search(f"unit {unit}")]
 
+    runtime = shared_runtime(build / "top" / "obj")
+
     def unit_runs(unit):
         binary = compile_testbench(f"unit {unit}", f"tb_{unit}", rtl + [f"dv/unit/{unit}/files.f"],
-                                   build / "unit" / unit, 1, args.reuse)[0]
+                                   build / "unit" / unit, 1, args.reuse,
+                                   "-O1" if unit in UNITS_AT_O1 else OPT_UNIT, runtime=runtime)[0]
         seeds_file = ROOT / "dv" / "unit" / unit / "seeds"
         seeds = seeds_file.read_text().split() if seeds_file.exists() else ["1"]
         if not binary:

@@ -2,6 +2,7 @@
 """Build the test frame library for the top-level testbench."""
 
 import argparse
+import os
 import random
 
 from scapy.layers.l2 import Dot1Q, Ether
@@ -33,30 +34,38 @@ def build_template(rng, tagged, length):
     return frame, len(header) - 2
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--seed", type=int, required=True)
-    parser.add_argument("--out", required=True, help="path prefix of the two hex files")
-    parser.add_argument("--templates", type=int, default=48)
-    args = parser.parse_args()
-
-    rng = random.Random(args.seed)
+def write_library(seed, out, templates=48):
+    rng = random.Random(seed)
     frames = []
-    for index in range(args.templates):
+    for index in range(templates):
         tagged = index % 2 == 1
         # Most templates are full length and are cut to size; a few are short
-        length = MAX_LEN if index < args.templates - 8 else rng.randrange(24, MAX_LEN)
+        length = MAX_LEN if index < templates - 8 else rng.randrange(24, MAX_LEN)
         frames.append((build_template(rng, tagged, length), tagged))
 
     index_words = [len(frames), sum(len(f) for (f, _), _ in frames)]
     offset = 0
-    with open(args.out + ".hex", "w") as data_file:
+    with open(out + ".hex", "w") as data_file:
         for (frame, header_len), _ in frames:
             index_words += [offset, len(frame), header_len]
             offset += len(frame)
             data_file.write("\n".join(f"{b:02x}" for b in frame) + "\n")
-    with open(args.out + "_index.hex", "w") as index_file:
+    with open(out + "_index.hex", "w") as index_file:
         index_file.write("\n".join(f"{w:08x}" for w in index_words) + "\n")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--seed", type=int, action="append", required=True)
+    parser.add_argument("--out", action="append", required=True,
+                        help="path prefix of the two hex files, one for each --seed")
+    parser.add_argument("--templates", type=int, default=48)
+    args = parser.parse_args()
+    if len(args.seed) != len(args.out):
+        parser.error("give one --out for each --seed")
+    for seed, out in zip(args.seed, args.out):
+        os.makedirs(os.path.dirname(out) or ".", exist_ok=True)
+        write_library(seed, out, args.templates)
 
 
 if __name__ == "__main__":

@@ -28,9 +28,23 @@ top: $(addprefix run-top-,$(TOP_TESTS))
 top-list:
 	@echo $(TOP_TESTS)
 
+# Frame libraries of every listed test, written by one run of the script and
+# again only when a list or the script changes. Started once per test, the
+# script spent most of its time importing scapy. A test whose library is
+# missing writes its own.
+TOP_FRAMES := $(TOP_BUILD)/frames.done
+
+$(TOP_FRAMES): $(wildcard $(TOP_LISTS)) dv/scripts/gen_frames.py
+	@mkdir -p $(TOP_BUILD)
+	@rm -f $@ $(TOP_BUILD)/*/frames.hex $(TOP_BUILD)/*/frames_index.hex
+	@if $(PYTHON) dv/scripts/gen_frames.py $$(sed -e 's/\#.*//' $(wildcard $(TOP_LISTS)) \
+	      | awk 'NF {printf " --seed %s --out $(TOP_BUILD)/%s/frames", $$2, $$1}') \
+	      > $(TOP_BUILD)/frames.log 2>&1; then touch $@; \
+	else echo "frame libraries not written ($(TOP_BUILD)/frames.log)"; fi
+
 # One test: frames, simulation, capture check. The result file is written
 # whatever happens, so that a failure never stops the other tests.
-run-top-%:
+run-top-%: | $(TOP_FRAMES)
 	@mkdir -p $(TOP_BUILD)/$*
 	@rm -f $(TOP_BUILD)/$*/result
 	@line="$$($(call top_line,$*))"; \
@@ -39,7 +53,8 @@ run-top-%:
 	plusargs=$$(echo "$$line" | awk '{for (i = 3; i <= NF; i++) printf "%s ", $$i}'); \
 	dir=$(TOP_BUILD)/$*; \
 	status=FAIL; \
-	if $(PYTHON) dv/scripts/gen_frames.py --seed $$seed --out $$dir/frames > $$dir/frames.log 2>&1; then \
+	if [ -s $$dir/frames_index.hex ] \
+	   || $(PYTHON) dv/scripts/gen_frames.py --seed $$seed --out $$dir/frames > $$dir/frames.log 2>&1; then \
 	  start=$$(date +%s.%N); \
 	  $(call sim_cmd,$(RTL_F) $(MACRO_F) $(TB_F),tb_top,$$seed,+TEST=$* +FRAMES=$$dir/frames +LOGDIR=$$dir $$plusargs) > $$dir/sim.log 2>&1; \
 	  rc=$$?; \
