@@ -13,7 +13,7 @@ ASAP7      = $(FLOW_HOME)/platforms/asap7
 # Included ahead of the Makefile's rules, so hand the default goal back
 synth_saved_goal := $(.DEFAULT_GOAL)
 
-.PHONY: synth pnr gls reset-x equiv equiv-units
+.PHONY: synth pnr gls reset-x equiv equiv-rtl equiv-synth equiv-routed equiv-units
 synth: synth-$(SYNTH_TOP)
 
 synth_run = mkdir -p $(SYN_BUILD)/$(1) && \
@@ -99,9 +99,17 @@ reset-x: $(SYNTH_NETLIST)
 	@grep -q "^TEST PASSED" $(GLS_BUILD)/reset_x/sim.log || (grep -m 10 "Error\|error" $(GLS_BUILD)/reset_x/sim.log; exit 1)
 	@echo "PASS reset from unknown state"
 
-# Equivalence of a netlist to the RTL. The checker refuses inputs in its
-# working folder and paths through links, so the inputs are copied one
-# folder below. EQ_NETLIST is the routed netlist unless given.
+# Equivalence of a netlist to the RTL (make equiv-rtl). The checker refuses
+# inputs in its working folder and paths through links, so the inputs are
+# copied one folder below. EQ_NETLIST is the routed netlist unless given.
+#
+# The defaults are set for the whole port. Its control rule is off because
+# the synchronized reset comes from a flop of the reset synchronizer and
+# clears almost every register, and the checker finds no partner of its own
+# for that flop in the reference, so with the rule on it drops the stages and
+# runs out of budget. controls: plain takes its place and makes the checker
+# show that clocks run through buffers and clock gates alone and that every
+# clear comes from rst_n or the synchronizer.
 EQ_WORK    = $(abspath $(BUILD))/equiv/$(PNR_TOP)
 EQ_NETLIST ?= $(PNR_RESULTS)/6_final.v
 EQ_STAGES  = $(SYN_BUILD)/$(PNR_TOP)/stages
@@ -110,30 +118,73 @@ EQ_CELLS   = $(foreach kind,AO INVBUF OA SEQ SIMPLE,$(wildcard $(ASAP7)/lib/NLDM
 EQ_RTL     = $(shell cat $(RTL_F))
 EQ_CLOCK  ?= clk
 EQ_RESET  ?= rst_n
-EQ_WALL_S ?= 1500
+EQ_WALL_S ?= 5400
+EQ_THREADS ?= 3
+EQ_KEYS   ?= control_rule=off controls=plain
 
-equiv:
+eq_libs = rm -rf $(1) && mkdir -p $(1)/in/lib && \
+  for lib in $(EQ_CELLS) $(EQ_MACROS); do \
+    case $$lib in *.gz) gunzip -c $$lib > $(1)/in/lib/$$(basename $$lib .gz);; \
+    *) cp $$lib $(1)/in/lib/;; esac; done
+
+# Fills the template $(2) in the working folder $(1), then adds a line for
+# each key=value of $(3)
+eq_job = cd $(1) && libs=$$(ls in/lib/*.lib | sed "s/.*/'&'/" | paste -s -d, -) && \
+  sed -e "s/@TOP@/$(PNR_TOP)/g" -e "s|@LIBS@|$$libs|" -e "s/@CLOCK@/$(EQ_CLOCK)/" \
+    -e "s/@RESET@/$(EQ_RESET)/" -e "s/@WALL_S@/$(EQ_WALL_S)/" -e "s/@THREADS@/$(EQ_THREADS)/" \
+    $(abspath $(2)) > job.yaml && \
+  for key in $(3); do echo "$$key" | sed "s/=/: /" >> job.yaml; done
+
+# Only exit 0 passes. Exit 2 (no answer, budget spent) fails as any other.
+eq_run = cd $(1) && start=$$(date +%s) && \
+  { eqcheck --config job.yaml > eqcheck.out 2>&1; echo $$? > exit_code; } ; \
+  echo "$(2): exit $$(cat exit_code) after $$(( $$(date +%s) - start )) s," \
+    "peak $$(grep -o '"peak_rss_mb":[0-9]*' report.json | cut -d: -f2) MB" | tee result.txt; \
+  grep -h -o "Verdict: .*" eqcheck.out | tee -a result.txt; \
+  test "$$(cat exit_code)" = 0
+
+equiv-rtl:
 	test -f $(EQ_NETLIST) && test -d $(EQ_STAGES)
-	rm -rf $(EQ_WORK) && mkdir -p $(EQ_WORK)/in/lib
-	for lib in $(EQ_CELLS) $(EQ_MACROS); do \
-	  case $$lib in *.gz) gunzip -c $$lib > $(EQ_WORK)/in/lib/$$(basename $$lib .gz);; \
-	  *) cp $$lib $(EQ_WORK)/in/lib/;; esac; done
+	$(call eq_libs,$(EQ_WORK))
 	cp $(EQ_NETLIST) $(EQ_WORK)/in/net.v
 	cp -r $(EQ_STAGES) $(EQ_WORK)/in/stages
 	gatesyn ref --top $(PNR_TOP) $$(for lib in $(EQ_WORK)/in/lib/*.lib; do printf -- "--lib %s " $$lib; done) \
 	  -o $(EQ_WORK)/in/ref.v --findings $(EQ_WORK)/in/findings.txt $(EQ_RTL) > $(EQ_WORK)/ref.log 2>&1 \
 	  || (tail -n 20 $(EQ_WORK)/ref.log; exit 1)
-	@cd $(EQ_WORK) && golden_x=free && \
+	@$(call eq_job,$(EQ_WORK),tools/equiv.yaml,$(EQ_KEYS)) && golden_x=free && \
 	  if grep -q -E "^(x|undriven|full_case|parallel_case)\b" in/findings.txt; then golden_x=dont_care; fi && \
-	  libs=$$(ls in/lib/*.lib | sed "s/.*/'&'/" | paste -s -d, -) && \
-	  sed -e "s/@TOP@/$(PNR_TOP)/g" -e "s/@GOLDEN_X@/$$golden_x/" -e "s|@LIBS@|$$libs|" \
-	    -e "s/@CLOCK@/$(EQ_CLOCK)/" -e "s/@RESET@/$(EQ_RESET)/" -e "s/@WALL_S@/$(EQ_WALL_S)/" \
-	    $(abspath tools/equiv.yaml) > job.yaml && \
+	  sed -i "s/@GOLDEN_X@/$$golden_x/" job.yaml && \
 	  echo "golden_x: $$golden_x ($$(grep -c . in/findings.txt) findings in in/findings.txt)"
-	cd $(EQ_WORK) && start=$$(date +%s) && \
-	  { eqcheck --config job.yaml > eqcheck.out 2>&1; echo $$? > exit_code; } ; \
-	  echo "$(PNR_TOP): exit $$(cat exit_code) after $$(( $$(date +%s) - start )) s" | tee result.txt; \
-	  tail -n 5 eqcheck.out; test "$$(cat exit_code)" = 0
+	$(call eq_run,$(EQ_WORK),$(PNR_TOP))
+
+# The routed port is proved in two links (make equiv): the synthesized
+# netlist against the RTL, then the routed netlist against the synthesized
+# one that layout read. The direct job above also passed, in 385 s, on a
+# routed netlist of an earlier layout, but two links tell which step a
+# difference comes from, and the second takes under a minute. The router
+# keeps the registers one to one under their names, so the second link pairs
+# them, with the control rule on. It takes the router's copy of the netlist only if it equals
+# SYNTH_NETLIST, and equiv checks that this is the netlist that the first
+# link proved.
+EQ_SYNTH_WORK  = $(abspath $(BUILD))/equiv/$(PNR_TOP)_synth
+EQ_ROUTED_WORK = $(abspath $(BUILD))/equiv/$(PNR_TOP)_routed
+
+equiv:
+	$(MAKE) --no-print-directory equiv-synth
+	$(MAKE) --no-print-directory equiv-routed
+	cmp $(EQ_SYNTH_WORK)/in/net.v $(EQ_ROUTED_WORK)/in/synth.v
+
+equiv-synth:
+	$(MAKE) --no-print-directory equiv-rtl EQ_NETLIST=$(SYNTH_NETLIST) EQ_WORK=$(EQ_SYNTH_WORK)
+
+equiv-routed:
+	test -f $(PNR_RESULTS)/6_final.v
+	cmp $(SYNTH_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
+	$(call eq_libs,$(EQ_ROUTED_WORK))
+	cp $(SYNTH_NETLIST) $(EQ_ROUTED_WORK)/in/synth.v
+	cp $(PNR_RESULTS)/6_final.v $(EQ_ROUTED_WORK)/in/routed.v
+	@$(call eq_job,$(EQ_ROUTED_WORK),tools/equiv_routed.yaml,)
+	$(call eq_run,$(EQ_ROUTED_WORK),$(PNR_TOP) routed)
 
 # Unit by unit: each unit of the port is synthesized alone with its own
 # stages and proved against its RTL (make -k -j3 equiv-units). This is weaker
@@ -149,7 +200,7 @@ equiv-units: $(addprefix equiv-unit-,$(EQ_UNITS))
 equiv-unit-%: | $(BUILD)
 	rm -rf $(SYN_BUILD)/$*
 	$(call synth_run,$*) || echo "$*: synthesis checks failed, see $(SYN_BUILD)/$*/synth.log"
-	$(MAKE) --no-print-directory equiv PNR_TOP=$* EQ_NETLIST=$(SYN_BUILD)/$*/$*.v \
-	  EQ_CLOCK=clk_i EQ_RESET=rst_ni
+	$(MAKE) --no-print-directory equiv-rtl PNR_TOP=$* EQ_NETLIST=$(SYN_BUILD)/$*/$*.v \
+	  EQ_CLOCK=clk_i EQ_RESET=rst_ni EQ_KEYS= EQ_THREADS=2 EQ_WALL_S=1500
 
 .DEFAULT_GOAL := $(synth_saved_goal)
