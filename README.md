@@ -10,6 +10,9 @@ into express frames and reassembled preemptable frames, identified as
 streams, filtered by IEEE 802.1Qci stream filters and stream gates, passed
 through IEEE 802.1CB vector recovery and handed to the fabric.
 
+This is release 1.0. The measured results below were taken on its RTL, and
+the known issues at the end list what it does not do or has not shown.
+
 ```
  fabric ─► frer_gen ─► eq_mgr ══ 32 KB SRAM ══► tx_sel ─► mm_tx ─► xgmii_enc ─► XGMII TX
                                                   ▲         ▲   ▲             tx_gate_state_o
@@ -96,35 +99,21 @@ names the target that measured it.
 | Target | Requirement | Measured |
 | --- | --- | --- |
 | Gate change at the egress interface | within 2 cycles of its time less the egress latency | at most 1 cycle late in every gate-list, config-change, time-step and whole-port test (`make test`) |
-| Back-to-back 64-byte frames at 10 Gb/s | no underrun in 100,000 frames | 0 underruns and line rate within 104 ppm (`tx_throughput_10g`, `make test`), and 0 underruns over 100,000 frames with R-tags, stream identification, gates and recovery on in both directions (`make top-cls_b2b_100k TOP_LISTS=dv/tests/long_cls.txt`, outside CI, run before this release's receive-side changes) |
+| Back-to-back 64-byte frames at 10 Gb/s | no underrun in 100,000 frames | 0 underruns and line rate within 104 ppm (`tx_throughput_10g`, `make test`), and 0 underruns over 100,000 frames with R-tags, stream identification, gates and recovery on in both directions (`make top-cls_b2b_100k TOP_LISTS=dv/tests/long_cls.txt`, outside CI) |
 | Express start under preemptable load | within the reference model's bound | 40 to 100 cycles at 10 Gb/s (bound 101 to 183), 138 to 442 at 2.5 Gb/s (bound 341 to 669), 325 to 1128 at 1 Gb/s (bound 822 to 1641) (`make test`) |
 | Express start on an idle link | 20 cycles from the head of the queue | 7 cycles at 10 Gb/s and 4 at 2.5 and 1 Gb/s (`tx_single_*`, `make test`) |
 | Stream gate and FRER decision | within 12 cycles of the R-tag's last byte | 11 cycles at 10, 2.5 and 1 Gb/s, for express and preemptable frames, with and without a C-tag (`cls_latency_*`, `make test`) |
-| Clock | 533 MHz (1876 ps) in ASAP7 | worst setup slack +69.0 ps at the slow corner with no negative slack, about 318,000 cells and 20 RAM macros (`make synth`) |
-| Layout | every net routed, no router DRC violation, no negative setup or hold slack at both corners | whole port at full size, best of two runs: 0 unrouted nets, 4 router violations, setup +222.2 ps (slow) and +845.5 ps (fast), hold +45.5 ps and +16.5 ps (`make pnr`, on the RTL before this release's receive-side and timing changes, see known issues) |
-| Equivalence | routed netlist proved equal to its RTL | not proved for the routed or the synthesized netlist of the whole port (no answer in 3,697 s and 1,501 s, `make equiv`); each of the 12 units synthesized on its own is proved equal to its RTL, 3 to 461 s each (`make equiv-units`) |
-| Gate-level test | the synthesized port passes a top-level test with frames both ways, the gate list, preemption and the classifier | `sys_all_10g` passes on the synthesized netlist, 80 us simulated (`make gls`, on this release's RTL) |
-| Reset from an unknown state | every control output known from the first cycle after reset | every listed control output known in each of the 2,000 cycles after reset, 36,494 of 77,808 flops still unknown then, most of them without a reset (`make reset-x`, on this release's RTL) |
+| Clock | 533 MHz (1876 ps) in ASAP7 | worst setup slack +69.1 ps at the slow corner with no negative slack, 316,861 cells and 20 RAM macros (`make synth`) |
+| Layout | every net routed, no router DRC violation, no negative setup or hold slack at both corners | whole port at full size on a 560 um square die at 31% utilization: 0 unrouted nets of 355,964, 0 router violations, setup +273.1 ps (slow) and +855.7 ps (fast), hold +47.7 ps (slow) and +16.0 ps (fast), a minimum and a maximum delay on every port (`make pnr`) |
+| Equivalence | routed netlist proved equal to its RTL | proved from reset in two links, each with a decided answer: the synthesized netlist that layout read against the RTL (383 s, 9.4 GB) and the routed netlist against that netlist, register by register (23 s) (`make equiv`); each of the 12 units synthesized on its own is also proved (`make equiv-units`) |
+| Gate-level test | the synthesized port passes a top-level test with frames both ways, the gate list, preemption and the classifier | `sys_all_10g` passes on the netlist that was laid out, 80 us simulated (`make gls`) |
+| Reset from an unknown state | every control output known from the first cycle after reset | every listed control output known in each of the 2,000 cycles after reset, 36,494 of 77,808 flops still unknown then, 379 of them among the 39,404 flops with a reset (`make reset-x`) |
 | Proofs | the four properties proved, or bounded past their covers | recovery unbounded (k-induction), reassembly, gate and express wait bounded at depths 33, 33 and 38, past their covers' steps 32, 32 and 37; four planted bugs each caught (`make formal`) |
-| Coverage | 90% of lines and branches, every cover point hit | 98.4% of lines and 96.8% of branches of `rtl/` with no exclusions, 135 of 135 cover point bins hit, over 191 top-level tests and 58 unit seeds that all pass under Verilator (`make coverage`) |
-| CI | within about 150 core-minutes | 24.9 minutes on 8 cores and 168 core-minutes of user and system time (see known issues) (`.ci/run` on a fresh clone) |
+| Coverage | 90% of lines and branches, every cover point hit | 98.4% of lines and 96.8% of branches of `rtl/` with no exclusions, 135 of 135 cover point bins hit, over 195 top-level tests and 58 unit seeds that all pass under Verilator (`make coverage`) |
+| CI | within about 150 core-minutes | 23.4 minutes on 8 cores and 139 core-minutes of user and system time (`.ci/run` on a fresh clone) |
 
 ## Known issues
 
-- The layout has not been run on this release's RTL. Its two runs, on the
-  RTL before the receive-side and timing changes, routed every net and met
-  setup and hold at both corners, but left 4 router violations on metal 5 at
-  the pin edge of the register-file macros of the gate list engine's event
-  queue (15 in the first run). Widening the channel beside those macros, or
-  spreading them, has not been tried.
-- No netlist has been proved equal to its RTL. The check of the routed
-  netlist of the whole port ended without an answer after 3,697 s, with
-  3,236 registers left unmatched, before the reset was named in the job. With
-  the reset named, the check of the synthesized netlist of the whole port
-  ended without an answer at its 1,500 s budget. Each of the 12 units, each
-  synthesized on its own, is proved equal to its RTL (`make equiv-units`),
-  which does not cover the port's own wiring or the netlist that goes to
-  layout.
 - The reassembly, gate and express wait proofs are bounded, not unbounded.
   They run at small sizes (8-byte transmit and 4-byte receive minimum frames,
   10 Gb/s only), so a fault that needs a longer trace is checked only within
@@ -140,38 +129,44 @@ names the target that measured it.
   specification gives no bound per instance. Which lookups see a new
   `SG_CTRL` value is not specified either, so the tests write it only with no
   frame in flight.
-- Two points of the top-level tests still come from a probe into the design:
-  the cycle of a CAM word write (the specification now fixes it as the cycle
-  before PREADY) and the cycle of a sweeper visit in `frer_wrap_sweep_*`.
-- No top-level test reaches a restart that the calculator refuses, because
-  the testbench counts time in a 64-bit nanosecond value. The unit
-  testbenches of the gate list engine and the stream gates cover it.
-- Two assertions of the gate list scheduler's time difference
-  (`end_normalized_a`, `base_normalized_a`) check inputs that are not reset,
-  so with flops started at random values under Verilator they fire at the
-  first clock edge. The Verilator runs start from zero.
-- After reset from an unknown state, some flops that have a reset take an
-  unknown value again, because they load from storage that no reset clears
-  (379 of them on the earlier RTL, not counted again on this one)
-  (the gate list scheduler's head index and run reach, a stream filter's
-  oversize handle, the egress open line). No control output at the ports
-  turns unknown.
+- `cls_latency_*` still measures the 12-cycle decision through a probe into
+  the classifier, because a passed frame's decision cycle is not visible at
+  any port. Every other top-level test reads only the ports.
+- The specification gives the phase of the recovery reset sweeper only to
+  within a cycle. `frer_wrap_sweep_*` therefore puts a decision both at the
+  computed visit and one cycle before it, and accepts either order, which it
+  reads from `RCV_DISCARDED`.
+- The refused-restart tests (`gcl_restart_refused_*`, `sg_restart_refused_*`)
+  step the time by 2x10^10 s to another epoch and back. No top-level test
+  steps to just under the calculator's 2^64 ns limit, or answers an error
+  after a further step (the unit testbench of the gate list engine does the
+  latter).
+- Under Verilator with flops started at random values, assertions fire at
+  the first clock edge in some seeds, because the testbenches hold `rst_n`
+  low from time zero, so when it starts low there is no falling edge and the
+  asynchronous resets act only at the first rising clock edge. The Verilator
+  runs therefore start from zero.
+- After reset from an unknown state, 379 of the 39,404 flops with a reset
+  take an unknown value again within 2,000 cycles, because they load from
+  storage that no reset clears: the gate list scheduler's head index (352)
+  and run reach (3), a stream filter's oversize handle (14), the egress open
+  line (9) and the pass bit of the ingress verdict (1). Each is read only
+  under a valid flag that needs a write first. That comes from reading the
+  RTL and is not proved, and no control output at the ports turns unknown.
 - With a gate list running, an admin bank write answers PSLVERR from the
   walker's switch to the new list, which comes one horizon before the last
   old event ahead of ConfigChangeTime and so can be well before it. A
   withdrawn change leaves no sticky flag, only `CONFIG_PENDING` clearing.
-- `.ci/run` took 168 core-minutes in its measured run, above the aim of
-  about 150. The Verilator half of the suite, with one coverage build per
-  testbench, and the simulator half take most of it, and the proofs with
-  their planted bugs about 25.
-- Mutant M12 (the register block's page range compare) survives its unit
-  test. Its equivalence proof had not been rerun since the receive register
-  pages were added, and its job did not read them. With the job fixed,
-  `make mutants-equiv` ended without an answer at 900 s, so M12 stands
-  unproved, although `make mutants-ci` still reports it as proved from its
-  job file. M04, M06 and M10 were proved again on this RTL.
+- The equivalence link from the RTL to the synthesized netlist runs with the
+  checker's control rule off, because the synchronized reset comes from a
+  flop that has no partner of its own in the reference, and with that rule
+  on the check ran out of budget. In its place the checker shows that clocks
+  pass through buffers alone and every clear comes from `rst_n` or the
+  reset synchronizer (`tools/README.rst`).
 - Mutant M31 (a stream gate instance leaving reset as running) is waived: the
   disable rule clears it at the first clock edge, before anything reads it.
+  The other survivors (M04, M06, M10, M12) pass only through a proof record
+  of `make mutants-equiv` that matches the current files.
 
 ## Layout
 
