@@ -105,7 +105,7 @@ names the target that measured it.
 | Stream gate and FRER decision | within 12 cycles of the R-tag's last byte | 11 cycles at 10, 2.5 and 1 Gb/s, for express and preemptable frames, with and without a C-tag (`cls_latency_*`, `make test`) |
 | Clock | 533 MHz (1876 ps) in ASAP7 | worst setup slack +69.1 ps at the slow corner with no negative slack, 316,861 cells and 20 RAM macros (`make synth`) |
 | Layout | every net routed, no router DRC violation, no negative setup or hold slack at both corners | whole port at full size on a 560 um square die at 31% utilization: 0 unrouted nets of 355,964, 0 router violations, setup +273.1 ps (slow) and +855.7 ps (fast), hold +47.7 ps (slow) and +16.0 ps (fast), a minimum and a maximum delay on every port (`make pnr`) |
-| Equivalence | routed netlist proved equal to its RTL | proved from reset in two links, each with a decided answer: the synthesized netlist that layout read against the RTL (383 s, 9.4 GB) and the routed netlist against that netlist, register by register (23 s) (`make equiv`); the direct proof of the routed netlist against the RTL also passed (385 s, `make equiv-rtl`); each of the 12 units synthesized on its own is also proved (`make equiv-units`) |
+| Equivalence | routed netlist proved equal to its RTL | proved from reset in two links, each with a decided answer: the synthesized netlist that layout read against the RTL (383 s, 9.4 GB) and the routed netlist against that netlist, register by register (23 s) (`make equiv`); the direct proof of the routed netlist against the RTL also passed (385 s, `make equiv-rtl`) |
 | Gate-level test | the synthesized port passes a top-level test with frames both ways, the gate list, preemption and the classifier | `sys_all_10g` passes on the netlist that was laid out, 80 us simulated (`make gls`) |
 | Reset from an unknown state | every control output known from the first cycle after reset | every listed control output known in each of the 2,000 cycles after reset, 36,494 of 77,808 flops still unknown then, 379 of them among the 39,404 flops with a reset (`make reset-x`) |
 | Proofs | the four properties proved, or bounded past their covers | recovery unbounded (k-induction), reassembly, gate and express wait bounded at depths 33, 33 and 38, past their covers' steps 32, 32 and 37; four planted bugs each caught (`make formal`) |
