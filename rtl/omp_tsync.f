@@ -1,0 +1,14 @@
+rtl/common/omp_pkg.sv
+rtl/tsync/omp_ts_pkg.sv
+rtl/common/omp_rst_sync.sv
+rtl/common/omp_crc32.sv
+rtl/tsync/omp_ts_stamp_add.sv
+rtl/tsync/omp_ts_clock.sv
+rtl/tsync/omp_ts_arith.sv
+rtl/tsync/omp_ts_servo.sv
+rtl/tsync/omp_ts_rx_tap.sv
+rtl/tsync/omp_ts_tx_tap.sv
+rtl/tsync/omp_ts_msg_tx.sv
+rtl/tsync/omp_ts_pdelay.sv
+rtl/tsync/omp_ts_regs.sv
+rtl/tsync/omp_tsync.sv
