@@ -33,16 +33,19 @@ lint: | $(BUILD)
 test: unit top
 
 # Unit tests: dv/unit/NAME/files.f, top tb_NAME, seeds in dv/unit/NAME/seeds.
+# A unit of another block names its design file list in dv/unit/NAME/rtl.
 # A seed listed in dv/unit/NAME/known with its reason is a known failure: it
 # still runs and is reported, but does not fail the target.
 unit: $(addprefix unit-,$(UNITS))
+
+unit_rtl = $(if $(wildcard dv/unit/$(1)/rtl),$(shell cat dv/unit/$(1)/rtl),$(RTL_F) $(MACRO_F))
 
 unit-%: | $(BUILD)
 	@mkdir -p $(BUILD)/unit/$*
 	@for seed in $$(cat dv/unit/$*/seeds 2>/dev/null || echo 1); do \
 	  log=$(BUILD)/unit/$*/seed$$seed.log; \
 	  known=$$(awk -v s=$$seed '$$1 == s {$$1 = ""; print}' dv/unit/$*/known 2>/dev/null); \
-	  if $(call sim_cmd,$(RTL_F) $(MACRO_F) dv/unit/$*/files.f,tb_$*,$$seed,) > $$log 2>&1 \
+	  if $(call sim_cmd,$(call unit_rtl,$*) dv/unit/$*/files.f,tb_$*,$$seed,) > $$log 2>&1 \
 	     && grep -q "^TEST PASSED" $$log; then echo "PASS unit-$* seed $$seed"; \
 	  elif [ -n "$$known" ]; then echo "KNOWN unit-$* seed $$seed ($$known)"; \
 	  else echo "FAIL unit-$* seed $$seed ($$log)"; tail -n 20 $$log; exit 1; fi; \

@@ -160,8 +160,9 @@ preciseOriginTimestamp, requestReceiptTimestamp or responseOriginTimestamp),
 requestingPortIdentity, the Follow_Up information TLV (cumulativeScaledRateOffset
 and the fields after it, with a valid flag that needs tlvType 3,
 lengthField 28, organizationId 00-80-C2 and organizationSubType 1), and the
-frame's ingress timestamps in both clocks. The record is released at most 8
-cycles after the word with ``/T/`` is transferred.
+frame's ingress timestamps in both clocks. The record is released exactly 8
+cycles after the cycle in which the word with ``/T/`` is transferred
+(``RxReleaseCycles``).
 
 Transmit tap and egress slots
 -----------------------------
@@ -174,7 +175,8 @@ frame as the receive tap does (destination, EtherType, majorSdoId, version,
 domain). When such a frame ends with ``/T/`` and no ``/E/``, and its
 messageType is one of the three and its sequenceId equals that of the open
 slot of its type, the tap returns the frame's egress timestamps to that slot
-for one cycle, at most 8 cycles after the word with ``/T/`` is transferred.
+for one cycle, exactly 8 cycles after the cycle in which the word with ``/T/``
+is transferred (``TxStampCycles``).
 An event message of the three types that finds its slot closed or another
 sequenceId counts ``TX_UNMATCHED``. The FCS is not checked, because the port
 computes it.
@@ -273,8 +275,9 @@ Initiator
 
 The initiator starts an exchange at the first tick after the port leaves
 Disabled and then every 2^(16 + ``PORT_CTRL.LOG_PDELAY_INTERVAL``) ticks. An exchange
-takes the next sequenceId (0 first after a reset on ``rst_n``, wrapping at
-65535), opens the Pdelay_Req slot and asks for a Pdelay_Req. Its egress time
+takes the next sequenceId (65528 first after a reset on ``rst_n``, so that
+every run crosses the wrap after eight exchanges, then wrapping from 65535 to
+0), opens the Pdelay_Req slot and asks for a Pdelay_Req. Its egress time
 is t1.
 
 A Pdelay_Resp record matches the open exchange if its sequenceId is the

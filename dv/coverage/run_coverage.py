@@ -618,7 +618,10 @@ def main():
     if only:
         tests = [test for test in tests if only.search(test[0])]
     tests.sort(key=lambda test: -last_seconds(build / "top" / test[0]))
-    units = sorted(path.name for path in (ROOT / "dv" / "unit").iterdir() if path.is_dir())
+    # Units of the time synchronization core name their own file list and are
+    # not yet measured here
+    units = sorted(path.name for path in (ROOT / "dv" / "unit").iterdir()
+                   if path.is_dir() and not (path / "rtl").exists())
     if only:
         units = [unit for unit in units if only.search(f"unit {unit}")]
 

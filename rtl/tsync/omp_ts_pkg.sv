@@ -345,6 +345,15 @@ package omp_ts_pkg;
     logic exchange_done;
   } omp_ts_pd_evt_t;
 
+  // Cycles from the transfer of the word with /T/ to the release of a
+  // received record, and to the return of an egress timestamp. Both exact.
+  localparam int unsigned RxReleaseCycles = 8;
+  localparam int unsigned TxStampCycles = 8;
+
+  // First Pdelay_Req sequenceId after a reset, close to the wrap so that
+  // every run crosses it early
+  localparam logic [15:0] PdelaySeqStart = 16'hFFF8;
+
   // Largest valid log interval and smallest
   localparam int LogIntervalMin = -16;
   localparam int LogIntervalMax = 3;
