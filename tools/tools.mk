@@ -14,3 +14,8 @@ ELAB_CMD = gatesyn lint --top omp_tsn_port --rules chip --no-latches \
 
 # Synthesis and layout rules
 include tools/synth.mk
+
+# The time synchronization core's testbenches give each core its own clock
+# period in femtoseconds
+TS_SIM_FLAGS ?= --timescale 1ns/1fs --threads 1
+ts_sim_cmd = $(SIM) $(TS_SIM_FLAGS) $(foreach f,$(1),-f $(f)) --top $(2) --seed $(3) $(4)
