@@ -11,6 +11,7 @@ UNITS   := $(sort $(notdir $(wildcard dv/unit/*)))
 
 include tools/tools.mk
 -include dv/tests/tests.mk
+-include dv/tsync/tests.mk
 
 .PHONY: all ci lint test test-verilator elab unit coverage model formal mutants mutants-ci mutants-equiv clean
 all: lint test elab
