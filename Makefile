@@ -7,6 +7,7 @@ BUILD   ?= build
 PYTHON  ?= python3
 RTL_F   := rtl/omp_tsn_port.f
 MACRO_F := rtl/macros.f
+TS_RTL_F := rtl/omp_tsync.f
 UNITS   := $(sort $(notdir $(wildcard dv/unit/*)))
 
 include tools/tools.mk
@@ -28,18 +29,24 @@ lint: | $(BUILD)
 	slang --top omp_tsn_port -f $(RTL_F) -f $(MACRO_F) --error-limit 50 \
 	  > $(BUILD)/lint_slang.txt 2>&1 || (cat $(BUILD)/lint_slang.txt; exit 1)
 	@if grep -q "warning:" $(BUILD)/lint_slang.txt; then cat $(BUILD)/lint_slang.txt; exit 1; fi
+	verilator --lint-only -Wall --top-module omp_tsync rtl/lint_waivers.vlt -f $(TS_RTL_F) \
+	  > $(BUILD)/lint_verilator_tsync.txt 2>&1 || (cat $(BUILD)/lint_verilator_tsync.txt; exit 1)
+	slang --top omp_tsync -f $(TS_RTL_F) --error-limit 50 \
+	  > $(BUILD)/lint_slang_tsync.txt 2>&1 || (cat $(BUILD)/lint_slang_tsync.txt; exit 1)
+	@if grep -q "warning:" $(BUILD)/lint_slang_tsync.txt; then cat $(BUILD)/lint_slang_tsync.txt; exit 1; fi
 	@echo "lint clean"
 
 # Self-checking tests: unit testbenches, then the top-level suite
 test: unit top
 
 # Unit tests: dv/unit/NAME/files.f, top tb_NAME, seeds in dv/unit/NAME/seeds.
-# A unit of another block names its design file list in dv/unit/NAME/rtl.
+# A unit of another block names the make variable of its design file list in
+# dv/unit/NAME/rtl.
 # A seed listed in dv/unit/NAME/known with its reason is a known failure: it
 # still runs and is reported, but does not fail the target.
 unit: $(addprefix unit-,$(UNITS))
 
-unit_rtl = $(if $(wildcard dv/unit/$(1)/rtl),$(shell cat dv/unit/$(1)/rtl),$(RTL_F) $(MACRO_F))
+unit_rtl = $(if $(wildcard dv/unit/$(1)/rtl),$($(strip $(shell cat dv/unit/$(1)/rtl))),$(RTL_F) $(MACRO_F))
 
 unit-%: | $(BUILD)
 	@mkdir -p $(BUILD)/unit/$*
@@ -56,6 +63,8 @@ unit-%: | $(BUILD)
 elab: | $(BUILD)
 	$(ELAB_CMD) > $(BUILD)/elab.txt 2>&1 || (cat $(BUILD)/elab.txt; exit 1)
 	@tail -n 3 $(BUILD)/elab.txt
+	$(ELAB_TS_CMD) > $(BUILD)/elab_tsync.txt 2>&1 || (cat $(BUILD)/elab_tsync.txt; exit 1)
+	@tail -n 3 $(BUILD)/elab_tsync.txt
 
 # Every unit seed and top-level test under Verilator from one coverage build
 # per testbench, with line and branch coverage of rtl/ merged over them and

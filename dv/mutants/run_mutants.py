@@ -40,10 +40,17 @@ def apply(row, work):
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
-    for name in ("omp_tsn_port.f", "macros.f"):
+    for name in ("omp_tsn_port.f", "macros.f", "omp_tsync.f"):
         listing = (ROOT / "rtl" / name).read_text().splitlines()
         (work / name).write_text("".join(str(work / entry) + "\n" for entry in listing if entry))
     return None
+
+
+def block(row):
+    """Top, file lists and make variables of the block that a row's file belongs to."""
+    if row["file"].startswith("rtl/tsync/"):
+        return "omp_tsync", ["omp_tsync.f"], ["TS_RTL_F"]
+    return "omp_tsn_port", ["omp_tsn_port.f", "macros.f"], ["RTL_F", "MACRO_F"]
 
 
 def digest(paths):
@@ -88,10 +95,11 @@ def run(row, build, records):
     problem = apply(row, work)
     if problem:
         return row, problem
-    make = ["make", "-s", "-C", str(ROOT), row["test"], f"BUILD={work / 'build'}",
-            f"RTL_F={work / 'omp_tsn_port.f'}", f"MACRO_F={work / 'macros.f'}"]
-    lint = subprocess.run(["slang", "--top", "omp_tsn_port", "-f", str(work / "omp_tsn_port.f"),
-                           "-f", str(work / "macros.f")], capture_output=True, text=True)
+    top, lists, variables = block(row)
+    make = ["make", "-s", "-C", str(ROOT), row["test"], f"BUILD={work / 'build'}"]
+    make += [f"{variable}={work / name}" for variable, name in zip(variables, lists)]
+    lint = subprocess.run(["slang", "--top", top] + [arg for name in lists for arg in ("-f", str(work / name))],
+                          capture_output=True, text=True)
     if lint.returncode != 0:
         return row, "does not build"
     result = subprocess.run(make, capture_output=True, text=True)
