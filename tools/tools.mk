@@ -19,3 +19,6 @@ include tools/synth.mk
 # period in femtoseconds
 TS_SIM_FLAGS ?= --timescale 1ns/1fs --threads 1
 ts_sim_cmd = $(SIM) $(TS_SIM_FLAGS) $(foreach f,$(1),-f $(f)) --top $(2) --seed $(3) $(4)
+
+# The same check of the time synchronization core
+ELAB_TS_CMD = gatesyn lint --top omp_tsync --rules chip --no-latches -f $(TS_RTL_F)
