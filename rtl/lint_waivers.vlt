@@ -6,3 +6,5 @@ lint_off -rule UNUSEDPARAM -file "*/omp_pkg.sv"
 lint_off -rule SYNCASYNCNET
 // The receive tap's abort field shares a name with a C library function
 lint_off -rule SYMRSVDWORD -file "*/omp_pkg.sv" -match "*abort*"
+// Likewise the time synchronization core's package
+lint_off -rule UNUSEDPARAM -file "*/omp_ts_pkg.sv"

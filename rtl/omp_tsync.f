@@ -3,6 +3,9 @@ rtl/tsync/omp_ts_pkg.sv
 rtl/common/omp_rst_sync.sv
 rtl/common/omp_crc32.sv
 rtl/tsync/omp_ts_stamp_add.sv
+rtl/tsync/omp_ts_stamp_cap.sv
+rtl/tsync/omp_ts_frame_track.sv
+rtl/tsync/omp_ts_clock_acc.sv
 rtl/tsync/omp_ts_clock.sv
 rtl/tsync/omp_ts_arith.sv
 rtl/tsync/omp_ts_servo.sv
