@@ -1,0 +1,1 @@
+dv/unit/ts_rx_tap/tb_ts_rx_tap.sv
