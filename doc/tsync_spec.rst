@@ -91,7 +91,10 @@ The register ``TIME_CAPTURE`` gives both clocks of one edge to the host, so a
 testbench can find the zero point from the pins alone.
 
 A set or step asked for in cycle *n* changes the synchronized time of edge
-*n + 4* and every later one, and the step count of the same edge. A new rate
+*n + 4* and every later one, and the step count of the same edge. A set
+loads the given seconds, nanoseconds and 16 fraction bits (the lower 16
+fraction bits become zero). A step adds or subtracts the given value to the
+time that edge would otherwise have had. A new rate
 asked for in cycle *n* gives the increment used from edge *n + 4* on. These
 latencies are fixed. A step and a rate change never meet in the same request
 path, so their order is that of their requests.
@@ -246,7 +249,8 @@ Pdelay_Resp_Follow_Up. Multi-byte fields are big-endian.
 The builder takes one request at a time from three sources in a fixed order:
 the peer delay responder first, then the Sync unit, then the peer delay
 initiator. It acknowledges a request in the cycle it takes it, and offers the
-first word in the next cycle. A frame is never interleaved with another and
+first word in the next cycle. At least one cycle separates the last word of
+one frame from the first word of the next. A frame is never interleaved with another and
 every word of it is offered in order, with ``valid`` held while ``ready`` is
 low.
 
@@ -340,8 +344,9 @@ served first. Among the others, and among themselves, jobs are served in
 arrival order, ties going to the lower requester index. A job in service is
 not preempted.
 
-Time differences are exact. The seconds of two timestamps may differ by at
-most 127 s, beyond which the job answers with its error flag.
+Time differences are exact. The seconds fields of two timestamps may differ
+by at most 127, and a job whose operands differ by more answers with its
+error flag.
 
 .. list-table::
    :header-rows: 1
@@ -351,32 +356,44 @@ most 127 s, beyond which the job answers with its error flag.
      - Result
    * - Rate ratio
      - t3new, t3old, t4new, t4old
-     - (dt3 - dt4) / dt4 in 2^-41, truncated toward zero. Error if dt4 is not
-       positive or the offset is not below 2^31 in magnitude
+     - (dt3 - dt4) / dt4 in 2^-41 as below. Error if dt4 is not positive or
+       the offset is not below 2^31 in magnitude
    * - Link delay
      - t4, t1, t3, t2, neighborRateRatio offset r
-     - ((t4 - t1) + floor((t4 - t1) × r / 2^41) - (t3 - t2)) >> 1 in 2^-16 ns.
-       Error if t4 - t1 or t3 - t2 is negative or not below 2^47
+     - ((t4 - t1) + floor((t4 - t1) × r / 2^41) - (t3 - t2)) >> 1 in 2^-16 ns,
+       the shift arithmetic. Error if t4 - t1 or t3 - t2 is negative or not
+       below 2^47, or r is not below 2^31 in magnitude
    * - Increment
      - local increment, rate offset y
-     - increment + floor(increment × y / 2^41)
+     - increment + floor(increment × y / 2^41). Error if y is not below 2^33
+       in magnitude or the result does not fit in 36 bits
 
-The divider keeps 32 significant bits of dt4. The error of that, below 2^-31
-of the offset, is below 10^-12 for every offset the core accepts. The cycle
-bound of each job type and the worst wait are given in the table below, for
-eight ports.
+The divider keeps 32 significant bits of dt4. With L the bit length of dt4
+and s = max(L - 32, 0), the answer is (dt3 - dt4) × 2^(41 - s) divided by
+dt4 >> s, truncated toward zero. The numerator is exact. The error of the
+shortened divisor is below 2^-31 of the offset, so below 10^-12 for every
+offset the core accepts. An answer with its error flag carries zero values.
+
+A job enters service two cycles after its requester raises ``valid`` on an
+idle unit. Back to back, the next job's operands are taken in the cycle the
+previous job answers.
 
 .. list-table::
    :header-rows: 1
 
    * - Job
-     - Cycles in service
+     - Cycles from the start of service to the answer
    * - Rate ratio
-     - to be measured with the RTL
+     - 45
    * - Link delay
-     - to be measured with the RTL
+     - 25
    * - Increment
-     - to be measured with the RTL
+     - 21
+
+With eight ports and every place holding a job, a job that is not urgent
+waits at most 362 cycles for its service to start, which is eight rate ratio
+jobs and the urgent places ahead of it. The Sync path's jobs will raise this
+bound, and the Sync section will give the new figure.
 
 Resets
 ------

@@ -7,6 +7,10 @@ rtl/tsync/omp_ts_stamp_cap.sv
 rtl/tsync/omp_ts_frame_track.sv
 rtl/tsync/omp_ts_clock_acc.sv
 rtl/tsync/omp_ts_clock.sv
+rtl/tsync/omp_ts_tdiff.sv
+rtl/tsync/omp_ts_mul.sv
+rtl/tsync/omp_ts_div.sv
+rtl/tsync/omp_ts_arith_queue.sv
 rtl/tsync/omp_ts_arith.sv
 rtl/tsync/omp_ts_servo.sv
 rtl/tsync/omp_ts_rx_tap.sv

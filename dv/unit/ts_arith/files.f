@@ -1,0 +1,1 @@
+dv/unit/ts_arith/tb_ts_arith.sv

@@ -1,0 +1,182 @@
+// Rate divider: numerator times 2^41 over a positive divisor
+//
+// We keep the top 32 significant bits of the divisor and scale the magnitude
+// of the numerator by 2^41 over the same power of two, which is exact. A
+// restoring division then gives one quotient bit a cycle, truncated toward
+// zero. A divisor that is not positive, or a quotient of 2^31 or more in
+// magnitude, sets the error flag.
+module omp_ts_div
+  import omp_ts_pkg::*;
+(
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic             start_i,
+    input  omp_ts_interval_t num_i,
+    input  omp_ts_interval_t den_i,
+    output logic             done_o,
+    output logic             error_o,
+    output omp_ts_interval_t quot_o
+);
+
+  localparam int unsigned ValueWidth = $bits(omp_ts_interval_t);
+  localparam int unsigned HalfWidth = ValueWidth / 2;
+  localparam int unsigned DivisorWidth = 32;
+  localparam int unsigned QuotWidth = 31;
+  localparam int unsigned RateShift = 41;
+  localparam int unsigned ShiftWidth = $clog2(ValueWidth);
+  localparam int unsigned AlignWidth = $clog2(RateShift + 1);
+  localparam int unsigned ScaledWidth = ValueWidth + RateShift;
+  localparam int unsigned StepWidth = $clog2(QuotWidth);
+
+  typedef enum logic [2:0] {
+    DivIdle,
+    DivScale,
+    DivMagnitude,
+    DivAlign,
+    DivStep,
+    DivSign
+  } state_e;
+
+  state_e                              state_q;
+  logic             [   StepWidth-1:0] step_q;
+
+  // Operands
+  omp_ts_interval_t                    num_q;
+  omp_ts_interval_t                    den_q;
+  logic                                negative_q;
+  logic                                den_ok_q;
+  logic             [  ShiftWidth-1:0] shift_q;
+  logic             [  AlignWidth-1:0] align_q;
+  logic             [  ValueWidth-1:0] magnitude_q;
+  logic                                carry_q;
+  logic             [DivisorWidth-1:0] divisor_q;
+
+  // Division
+  logic             [DivisorWidth-1:0] rem_q;
+  logic             [   QuotWidth-1:0] bits_q;
+  logic             [   QuotWidth-1:0] quot_q;
+  logic                                over_q;
+
+  logic             [    ShiftWidth:0] den_length;
+  logic             [     HalfWidth:0] low_sum;
+  logic             [ ScaledWidth-1:0] scaled;
+  logic             [  DivisorWidth:0] trial;
+  logic             [DivisorWidth+1:0] trial_diff;
+  logic                                fits;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= DivIdle;
+      step_q  <= '0;
+    end else begin
+      case (state_q)
+        DivIdle: begin
+          if (start_i) begin
+            state_q <= DivScale;
+          end
+        end
+        DivScale: begin
+          state_q <= DivMagnitude;
+        end
+        DivMagnitude: begin
+          state_q <= DivAlign;
+        end
+        DivAlign: begin
+          state_q <= DivStep;
+          step_q  <= '0;
+        end
+        DivStep: begin
+          step_q <= step_q + 1'b1;
+          if (step_q == StepWidth'(QuotWidth - 1)) begin
+            state_q <= DivSign;
+          end
+        end
+        default: begin
+          state_q <= DivIdle;
+        end
+      endcase
+    end
+  end
+
+  // Divisor length and numerator magnitude
+  always_comb begin
+    den_length = '0;
+    for (int unsigned b = 0; b < ValueWidth; b++) begin
+      if (den_q[b]) begin
+        den_length = (ShiftWidth + 1)'(b + 1);
+      end
+    end
+  end
+
+  assign low_sum = {1'b0, num_q[HalfWidth-1:0] ^ {HalfWidth{negative_q}}} + (HalfWidth + 1)'(negative_q);
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == DivIdle && start_i) begin
+      num_q      <= num_i;
+      den_q      <= den_i;
+      negative_q <= num_i[ValueWidth-1];
+    end
+
+    if (state_q == DivScale) begin
+      den_ok_q <= !den_q[ValueWidth-1] && den_q != '0;
+      shift_q                      <= (den_length > (ShiftWidth + 1)'(DivisorWidth)) ?
+          ShiftWidth'(den_length - DivisorWidth) : '0;
+      magnitude_q[HalfWidth-1:0] <= low_sum[HalfWidth-1:0];
+      carry_q <= low_sum[HalfWidth];
+    end
+
+    if (state_q == DivMagnitude) begin
+      magnitude_q[ValueWidth-1:HalfWidth] <= (num_q[ValueWidth-1:HalfWidth] ^ {HalfWidth{negative_q}}) +
+          HalfWidth'(carry_q);
+      divisor_q <= DivisorWidth'(den_q >> shift_q);
+      align_q <= AlignWidth'(RateShift - shift_q);
+    end
+  end
+
+  // Restoring division. The bits of the scaled numerator above the first
+  // 32-bit remainder must be zero, else the quotient is too large.
+  assign scaled     = {{RateShift{1'b0}}, magnitude_q} << align_q;
+  assign trial      = {rem_q, bits_q[QuotWidth-1]};
+  assign trial_diff = {1'b0, trial} - {2'b0, divisor_q};
+  assign fits       = !trial_diff[DivisorWidth+1];
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == DivAlign) begin
+      rem_q  <= scaled[QuotWidth+DivisorWidth-1:QuotWidth];
+      bits_q <= scaled[QuotWidth-1:0];
+      over_q <= scaled[ScaledWidth-1:QuotWidth+DivisorWidth] != '0;
+    end
+
+    if (state_q == DivStep) begin
+      rem_q  <= fits ? trial_diff[DivisorWidth-1:0] : trial[DivisorWidth-1:0];
+      bits_q <= {bits_q[QuotWidth-2:0], 1'b0};
+      quot_q <= {quot_q[QuotWidth-2:0], fits};
+      if (step_q == '0 && rem_q >= divisor_q) begin
+        over_q <= 1'b1;
+      end
+    end
+  end
+
+  // Sign
+  logic [QuotWidth:0] quot_signed;
+
+  assign quot_signed = negative_q ? -{1'b0, quot_q} : {1'b0, quot_q};
+
+  assign done_o = state_q == DivSign;
+  assign error_o = !den_ok_q || over_q;
+  assign quot_o = {{(ValueWidth - QuotWidth - 1) {quot_signed[QuotWidth]}}, quot_signed};
+
+`ifndef SYNTHESIS
+  // verilog_format: off
+  start_when_idle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == DivIdle);
+  remainder_below_divisor_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == DivStep && step_q != '0 && den_ok_q && !over_q |-> rem_q < divisor_q);
+  divisor_normalized_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == DivAlign && den_ok_q && shift_q != '0 |-> divisor_q[DivisorWidth-1]);
+  // verilog_format: on
+`endif
+
+endmodule
