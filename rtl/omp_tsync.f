@@ -17,5 +17,9 @@ rtl/tsync/omp_ts_rx_tap.sv
 rtl/tsync/omp_ts_tx_tap.sv
 rtl/tsync/omp_ts_msg_tx.sv
 rtl/tsync/omp_ts_pdelay.sv
+rtl/regs/omp_regs_counters.sv
+rtl/tsync/omp_ts_regs_global.sv
+rtl/tsync/omp_ts_regs_clock.sv
+rtl/tsync/omp_ts_regs_port.sv
 rtl/tsync/omp_ts_regs.sv
 rtl/tsync/omp_tsync.sv

@@ -1,0 +1,208 @@
+// Global settings and the interrupt registers
+module omp_ts_regs_global
+  import omp_pkg::*;
+  import omp_ts_pkg::*;
+#(
+    parameter omp_ts_cfg_t CFG = OmpTsDefaultCfg,
+    parameter int unsigned IndexWidth = 6,
+    parameter int unsigned DataWidth = 32
+) (
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             write_i,
+    input  logic         [   IndexWidth-1:0] index_i,
+    input  logic         [    DataWidth-1:0] wdata_i,
+    output logic         [    DataWidth-1:0] rdata_o,
+    output logic                             hit_o,
+    output logic                             error_o,
+    output omp_ts_ctrl_t                     ctrl_o,
+    input  logic         [CFG.num_ports-1:0] irq_event_i,
+    output logic                             irq_o
+);
+
+  localparam int unsigned NumPorts = CFG.num_ports;
+
+  // Word indices
+  localparam logic [IndexWidth-1:0] IdxId = 6'h00;
+  localparam logic [IndexWidth-1:0] IdxVersion = 6'h01;
+  localparam logic [IndexWidth-1:0] IdxCtrl = 6'h02;
+  localparam logic [IndexWidth-1:0] IdxClockIdHi = 6'h03;
+  localparam logic [IndexWidth-1:0] IdxClockIdLo = 6'h04;
+  localparam logic [IndexWidth-1:0] IdxSyncCtrl = 6'h05;
+  localparam logic [IndexWidth-1:0] IdxPdCtrl = 6'h06;
+  localparam logic [IndexWidth-1:0] IdxPdDelayThresh = 6'h07;
+  localparam logic [IndexWidth-1:0] IdxRateBound = 6'h08;
+  localparam logic [IndexWidth-1:0] IdxIrqStatus = 6'h09;
+  localparam logic [IndexWidth-1:0] IdxIrqEnable = 6'h0A;
+
+  localparam logic [DataWidth-1:0] IdValue = 32'h4F4D_5453;
+  localparam logic [DataWidth-1:0] VersionValue = 32'h0000_0001;
+
+  // Register layouts
+  typedef struct packed {
+    logic [12:0]        reserved1;
+    logic [TcWidth-1:0] ptp_tc;
+    logic [7:0]         domain;
+    logic [6:0]         reserved0;
+    logic               grandmaster;
+  } ctrl_reg_t;
+
+  typedef struct packed {
+    logic [15:0] reserved;
+    logic [7:0]  egress_timeout;
+    logic [3:0]  allowed_lost;
+    logic [3:0]  window;
+  } pd_ctrl_reg_t;
+
+  localparam logic [DataWidth-1:0] CtrlMask = 32'h0007_FF01;
+  localparam logic [DataWidth-1:0] PdCtrlMask = 32'h0000_FFFF;
+
+  // Reset values
+  localparam ctrl_reg_t CtrlReset = 32'h0007_0000;
+  localparam logic signed [7:0] LogSyncIntervalReset = -8'sd3;
+  localparam logic [3:0] AllowedLostReset = 4'd3;
+  localparam logic [7:0] EgressTimeoutReset = 8'd4;
+  localparam logic [DataWidth-1:0] DelayThreshReset = 32'd10_000;
+  localparam logic [DataWidth-1:0] RateBoundReset = 32'd1_099_511_628;
+
+  // 1000 ppm in 2^-41
+  localparam logic [DataWidth-1:0] RateBoundMax = 32'd2_199_023_256;
+
+  ctrl_reg_t ctrl_q;
+  logic [63:0] clock_id_q;
+  logic signed [7:0] log_sync_interval_q;
+  pd_ctrl_reg_t pd_ctrl_q;
+  logic [DataWidth-1:0] delay_thresh_q;
+  logic [DataWidth-1:0] rate_bound_q;
+  logic [NumPorts-1:0] irq_status_q;
+  logic [NumPorts-1:0] irq_enable_q;
+  logic [NumPorts-1:0] irq_status_d;
+  logic [NumPorts-1:0] irq_enable_d;
+  logic [NumPorts-1:0] irq_clear;
+  logic irq_q;
+
+  pd_ctrl_reg_t pd_ctrl_write;
+  logic sync_ctrl_refused;
+  logic pd_ctrl_refused;
+  logic rate_bound_refused;
+  logic refused;
+
+  // Value checks
+  assign pd_ctrl_write = pd_ctrl_reg_t'(wdata_i & PdCtrlMask);
+  assign sync_ctrl_refused = !log_interval_legal(wdata_i[7:0]);
+  assign pd_ctrl_refused = pd_ctrl_write.window < 4'd2 ||
+      pd_ctrl_write.window > 4'(CFG.window_depth) || pd_ctrl_write.egress_timeout == '0;
+  assign rate_bound_refused = wdata_i > RateBoundMax;
+
+  always_comb begin
+    case (index_i)
+      IdxSyncCtrl: refused = sync_ctrl_refused;
+      IdxPdCtrl: refused = pd_ctrl_refused;
+      IdxRateBound: refused = rate_bound_refused;
+      default: refused = 1'b0;
+    endcase
+  end
+
+  assign error_o = write_i && refused;
+
+  // Settings
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl_q                   <= CtrlReset;
+      clock_id_q               <= '0;
+      log_sync_interval_q      <= LogSyncIntervalReset;
+      pd_ctrl_q                <= '0;
+      pd_ctrl_q.window         <= 4'(CFG.window_depth);
+      pd_ctrl_q.allowed_lost   <= AllowedLostReset;
+      pd_ctrl_q.egress_timeout <= EgressTimeoutReset;
+      delay_thresh_q           <= DelayThreshReset;
+      rate_bound_q             <= RateBoundReset;
+    end else if (write_i && !refused) begin
+      case (index_i)
+        IdxCtrl: ctrl_q <= ctrl_reg_t'(wdata_i & CtrlMask);
+        IdxClockIdHi: clock_id_q[63:32] <= wdata_i;
+        IdxClockIdLo: clock_id_q[31:0] <= wdata_i;
+        IdxSyncCtrl: log_sync_interval_q <= wdata_i[7:0];
+        IdxPdCtrl: pd_ctrl_q <= pd_ctrl_write;
+        IdxPdDelayThresh: delay_thresh_q <= wdata_i;
+        IdxRateBound: rate_bound_q <= wdata_i;
+        default: ;
+      endcase
+    end
+  end
+
+  // Interrupts. The output is registered from the next status and enable,
+  // so it equals their AND-OR in every cycle.
+  assign irq_clear = write_i && index_i == IdxIrqStatus ? wdata_i[NumPorts-1:0] : '0;
+  assign irq_status_d = (irq_status_q & ~irq_clear) | irq_event_i;
+  assign irq_enable_d = write_i && index_i == IdxIrqEnable ? wdata_i[NumPorts-1:0] : irq_enable_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_status_q <= '0;
+      irq_enable_q <= '0;
+      irq_q        <= 1'b0;
+    end else begin
+      irq_status_q <= irq_status_d;
+      irq_enable_q <= irq_enable_d;
+      irq_q        <= |(irq_status_d & irq_enable_d);
+    end
+  end
+
+  assign irq_o = irq_q;
+
+  // Read
+  always_comb begin
+    rdata_o = '0;
+    hit_o   = 1'b1;
+    case (index_i)
+      IdxId: rdata_o = IdValue;
+      IdxVersion: rdata_o = VersionValue;
+      IdxCtrl: rdata_o = ctrl_q;
+      IdxClockIdHi: rdata_o = clock_id_q[63:32];
+      IdxClockIdLo: rdata_o = clock_id_q[31:0];
+      IdxSyncCtrl: rdata_o = DataWidth'(unsigned'(log_sync_interval_q));
+      IdxPdCtrl: rdata_o = pd_ctrl_q;
+      IdxPdDelayThresh: rdata_o = delay_thresh_q;
+      IdxRateBound: rdata_o = rate_bound_q;
+      IdxIrqStatus: rdata_o = DataWidth'(irq_status_q);
+      IdxIrqEnable: rdata_o = DataWidth'(irq_enable_q);
+      default: hit_o = 1'b0;
+    endcase
+  end
+
+  always_comb begin
+    ctrl_o                   = '0;
+    ctrl_o.grandmaster       = ctrl_q.grandmaster;
+    ctrl_o.domain            = ctrl_q.domain;
+    ctrl_o.ptp_tc            = ctrl_q.ptp_tc;
+    ctrl_o.clock_id          = clock_id_q;
+    ctrl_o.log_sync_interval = log_sync_interval_q;
+    ctrl_o.window            = pd_ctrl_q.window;
+    ctrl_o.allowed_lost      = pd_ctrl_q.allowed_lost;
+    ctrl_o.egress_timeout    = pd_ctrl_q.egress_timeout;
+    ctrl_o.delay_thresh      = delay_thresh_q;
+    ctrl_o.rate_bound        = rate_bound_q;
+  end
+
+  function automatic logic log_interval_legal(logic signed [7:0] value);
+    return int'(value) >= LogIntervalMin && int'(value) <= LogIntervalMax;
+  endfunction
+
+`ifndef SYNTHESIS
+  // verilog_format: off
+  settings_legal_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      log_interval_legal(log_sync_interval_q) && pd_ctrl_q.window >= 4'd2 &&
+      pd_ctrl_q.window <= 4'(CFG.window_depth) && pd_ctrl_q.egress_timeout != '0 &&
+      rate_bound_q <= RateBoundMax);
+  irq_follows_status_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      irq_o == |(irq_status_q & irq_enable_q));
+  irq_event_sets_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      irq_event_i != '0 |=> (irq_status_q & $past(irq_event_i)) == $past(irq_event_i));
+  // verilog_format: on
+`endif
+
+endmodule
