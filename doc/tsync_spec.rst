@@ -334,6 +334,37 @@ neighborRateRatio back to 1 (invalid) and meanLinkDelay to invalid. A result
 of a job that was in flight is dropped. The next exchange starts at the next
 tick if the new role is not Disabled.
 
+Sync and Follow_Up
+------------------
+
+The Sync unit is not built yet. Its protocol model (``make model``) settled
+these rules, which the unit will follow.
+
+- A Follow_Up is paired only with the Sync waiting at the Slave port, and
+  only if both its sequenceId and its sourcePortIdentity equal that Sync's.
+  Any other Follow_Up is dropped and counted. Without the identity check, an
+  upstream whose port identity changes gets a Follow_Up paired with another
+  port's Sync.
+- A Sync received at the Slave port replaces the one waiting, which is
+  abandoned, so a Follow_Up never pairs with a Sync older than the newest.
+- The Follow_Up receipt time-out drops the waiting Sync one sync interval
+  after its receipt. A Sync must never wait as long as the upstream takes to
+  wrap its sequenceId. At a 2-bit sequenceId the model passes with waits of
+  up to three intervals and fails at four, where a Follow_Up pairs with the
+  Sync four before it after lost Syncs. This assumes that a source sends at
+  most one Sync an interval and each Follow_Up within one interval of its
+  Sync, and that a link holds a frame for at most one interval.
+- A pair whose Sync receipt job cannot start yet waits in one place, and a
+  newer pair replaces it. A role change of the Slave port drops the waiting
+  Sync and any waiting pair. A job already in the arithmetic unit cannot be
+  withdrawn, so its answer is dropped when it comes. The Sync receipt job
+  must answer well within one sync interval.
+- The Sync receipt time-out counts sync intervals from the last result the
+  servo took, or from the port becoming Slave. After the time-out the servo
+  enters holdover. It also enters holdover when the port leaves the Slave
+  role, and leaves holdover at the next result. A job answered with its
+  error flag is not a result.
+
 Arithmetic
 ----------
 
