@@ -345,6 +345,65 @@ package omp_ts_pkg;
     logic exchange_done;
   } omp_ts_pd_evt_t;
 
+  // Servo and Sync settings. Gains give y in 2^-41 per 2^-16 ns of offset
+  // (or of offset sum), times 2^-16. Thresholds in 2^-16 ns, the step
+  // threshold in ns.
+  typedef struct packed {
+    logic [31:0] kp;
+    logic [31:0] ki;
+    logic [31:0] step_thresh;
+    logic [31:0] lock_thresh;
+    logic [31:0] unlock_thresh;
+    logic [7:0]  sync_timeout;
+  } omp_ts_servo_ctrl_t;
+
+  // Result of a Slave Sync and Follow_Up pair, one cycle. offset is the
+  // synchronized time less the grandmaster time at the Sync's ingress; far
+  // says it was out of the arithmetic's range, and only gm_time holds.
+  typedef struct packed {
+    logic                      valid;
+    logic                      far;
+    omp_ts_interval_t          offset;
+    omp_ts_rate_t              rate_ratio;
+    omp_ts_stamp_t             gm_time;
+    omp_ts_stamp_t             ingress_sync;
+    logic [StepCountWidth-1:0] steps;
+  } omp_ts_sync_result_t;
+
+  // Sync unit state
+  typedef struct packed {
+    logic                 holdover;
+    logic                 slave_valid;
+    logic [PortWidth-1:0] slave_port;
+    omp_ts_rate_t         rate_ratio;
+  } omp_ts_sync_info_t;
+
+  // Sync unit events of a port, one-cycle pulses
+  typedef struct packed {
+    logic fu_no_match;
+    logic fu_timeout;
+    logic sync_timeout;
+    logic egress_timeout;
+    logic job_error;
+  } omp_ts_sync_evt_t;
+
+  // Servo state and events
+  typedef struct packed {
+    logic             locked;
+    logic             holdover;
+    omp_ts_interval_t offset;
+  } omp_ts_servo_info_t;
+
+  typedef struct packed {
+    logic stepped;
+    logic stale;
+    logic lock_change;
+    logic holdover_change;
+  } omp_ts_servo_evt_t;
+
+  // First Sync sequenceId of a Master port after a reset
+  localparam logic [15:0] SyncSeqStart = 16'hFFF8;
+
   // Cycles from the transfer of the word with /T/ to the release of a
   // received record, and to the return of an egress timestamp. Both exact.
   localparam int unsigned RxReleaseCycles = 8;
