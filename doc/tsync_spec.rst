@@ -179,7 +179,10 @@ domain). When such a frame ends with ``/T/`` and no ``/E/``, and its
 messageType is one of the three and its sequenceId equals that of the open
 slot of its type, the tap returns the frame's egress timestamps to that slot
 for one cycle, exactly 8 cycles after the cycle in which the word with ``/T/``
-is transferred (``TxStampCycles``).
+is transferred (``TxStampCycles``), if the slot is then still open with the
+same sequenceId. The slot's owner may have given up on the frame and opened
+the slot for its next exchange in the meantime, and that exchange must not
+take the old frame's stamp. Such a frame counts ``TX_UNMATCHED`` instead.
 An event message of the three types that finds its slot closed or another
 sequenceId counts ``TX_UNMATCHED``. The FCS is not checked, because the port
 computes it.
@@ -232,7 +235,7 @@ port adds both. The metadata of the first word is ``tc`` = ``CTRL.PTP_TC``,
    * - 46
      - controlField: 0 (Sync), 2 (Follow_Up), 5 (the others)
    * - 47
-     - logMessageInterval: ``SYNC_CTRL`` interval for Sync and Follow_Up,
+     - logMessageInterval, from the requesting unit: ``SYNC_CTRL`` interval for Sync and Follow_Up,
        the port's ``PORT_CTRL.LOG_PDELAY_INTERVAL`` for Pdelay_Req, 0x7F for Pdelay_Resp and
        Pdelay_Resp_Follow_Up
    * - 48 on
@@ -393,11 +396,11 @@ error flag.
      - t4, t1, t3, t2, neighborRateRatio offset r
      - ((t4 - t1) + floor((t4 - t1) × r / 2^41) - (t3 - t2)) >> 1 in 2^-16 ns,
        the shift arithmetic. Error if t4 - t1 or t3 - t2 is negative or not
-       below 2^47, or r is not below 2^31 in magnitude
+       below 2^47, or r is outside [-2^31, 2^31)
    * - Increment
      - local increment, rate offset y
-     - increment + floor(increment × y / 2^41). Error if y is not below 2^33
-       in magnitude or the result does not fit in 36 bits
+     - increment + floor(increment × y / 2^41). Error if y is outside
+       [-2^33, 2^33) or the result does not fit in 36 bits
 
 The divider keeps 32 significant bits of dt4. With L the bit length of dt4
 and s = max(L - 32, 0), the answer is (dt3 - dt4) × 2^(41 - s) divided by
@@ -406,8 +409,9 @@ shortened divisor is below 2^-31 of the offset, so below 10^-12 for every
 offset the core accepts. An answer with its error flag carries zero values.
 
 A job enters service two cycles after its requester raises ``valid`` on an
-idle unit. Back to back, the next job's operands are taken in the cycle the
-previous job answers.
+idle unit. Back to back, the next job's operands are taken in the cycle
+before the previous job's answer, so jobs follow each other one cycle
+sooner than their service time.
 
 .. list-table::
    :header-rows: 1
@@ -444,6 +448,8 @@ first word, and every register holds its reset value except those that read
 the clock unit.
 
 A reset on ``time_rst_n`` alone restarts both clocks from zero with the
-increment of its reset value and y = 0, and clears the step count. The rest
+increment of its reset value and y = 0, and clears the step count. A rate
+job that was in flight when it came is dropped, so y stays 0 until the host
+trims again. The rest
 of the core runs on. A set of the synchronized clock by the host then gives it
 its time again.

@@ -8,3 +8,5 @@ lint_off -rule SYNCASYNCNET
 lint_off -rule SYMRSVDWORD -file "*/omp_pkg.sv" -match "*abort*"
 // Likewise the time synchronization core's package
 lint_off -rule UNUSEDPARAM -file "*/omp_ts_pkg.sv"
+// The Sync result's out-of-range flag shares a name with a C++ keyword of old
+lint_off -rule SYMRSVDWORD -file "*/omp_ts_pkg.sv" -match "*far*"

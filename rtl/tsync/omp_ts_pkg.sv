@@ -238,7 +238,8 @@ package omp_ts_pkg;
   } omp_ts_tx_evt_t;
 
   // Message request to a port's frame builder, held until ack. The builder
-  // fills in everything that comes from the registers.
+  // adds the addresses, domain, clock identity and port number, the
+  // requester everything else, logMessageInterval included.
   localparam int unsigned NumMsgSrc = 3;
   localparam int unsigned SrcResponder = 0;
   localparam int unsigned SrcSync = 1;

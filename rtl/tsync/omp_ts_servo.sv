@@ -16,6 +16,7 @@ module omp_ts_servo
 ) (
     input  logic               clk_i,
     input  logic               rst_ni,
+    input  logic               time_rst_ni,
     input  omp_ts_ctrl_t       ctrl_i,
     input  omp_ts_trim_t       trim_i,
     input  omp_ts_step_t       host_step_i,
@@ -72,8 +73,24 @@ module omp_ts_servo
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       target_rate_q <= '0;
+    end else if (!time_rst_ni) begin
+      target_rate_q <= '0;
     end else begin
       target_rate_q <= latest_rate;
+    end
+  end
+
+  // A reset of the clock unit alone puts it back to y = 0, and a job already
+  // in the arithmetic unit must not bring the old rate back after it
+  logic clock_reset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clock_reset_q <= 1'b0;
+    end else if (!time_rst_ni) begin
+      clock_reset_q <= 1'b1;
+    end else if (issue) begin
+      clock_reset_q <= 1'b0;
     end
   end
 
@@ -91,7 +108,7 @@ module omp_ts_servo
       end else if (answer) begin
         job_valid_q <= 1'b0;
       end
-      pending_q <= (request || pending_q) && !issue;
+      pending_q <= (request || pending_q) && !issue && time_rst_ni;
     end
   end
 
@@ -109,7 +126,7 @@ module omp_ts_servo
   omp_ts_inc_t  rate_inc_q;
   omp_ts_rate_t rate_load_rate_q;
 
-  assign stale = latest_inc != job_inc_q;
+  assign stale = latest_inc != job_inc_q || clock_reset_q || !time_rst_ni;
   assign load  = answer && !job_i.error && !stale;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

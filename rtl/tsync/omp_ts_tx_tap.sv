@@ -130,6 +130,7 @@ module omp_ts_tx_tap
   // Verdict, the cycle after the last word
   typedef struct packed {
     logic [NumSlots-1:0] slot_valid;
+    logic [15:0]         seq_id;
     omp_ts_tx_evt_t      evt;
   } verdict_t;
 
@@ -149,6 +150,7 @@ module omp_ts_tx_tap
 
     verdict   = '0;
     if (event_msg) begin
+      verdict.seq_id        = seq_id_q;
       verdict.slot_valid    = slot_sel & hit_q;
       verdict.evt.stamped   = (slot_sel & hit_q) != '0;
       verdict.evt.unmatched = (slot_sel & hit_q) == '0;
@@ -175,12 +177,26 @@ module omp_ts_tx_tap
     end
   end
 
+  // The slot is judged again at the return. Its owner may have given up on
+  // this frame and opened it for the next sequenceId in the meantime, and
+  // that exchange must not take this frame's stamp.
+  logic [NumSlots-1:0] still_open;
+  logic [NumSlots-1:0] returned;
+
+  always_comb begin
+    for (int unsigned k = 0; k < NumSlots; k++) begin
+      still_open[k] = slot_i[k].valid && slot_i[k].seq_id == out_q.seq_id;
+    end
+  end
+
+  assign returned = out_q.slot_valid & still_open;
+
   // Egress stamps, read from the adder in place. The next frame's stamp comes
   // out in the cycle after the return at the earliest.
   always_comb begin
     for (int unsigned k = 0; k < NumSlots; k++) begin
       egress_o[k] = '0;
-      if (out_q.slot_valid[k]) begin
+      if (returned[k]) begin
         egress_o[k].valid      = 1'b1;
         egress_o[k].local_time = stamp.local_time;
         egress_o[k].sync_time  = stamp.sync_time;
@@ -189,7 +205,8 @@ module omp_ts_tx_tap
     end
   end
 
-  assign evt_o = out_q.evt;
+  assign evt_o.stamped   = returned != '0;
+  assign evt_o.unmatched = out_q.evt.unmatched || (out_q.evt.stamped && returned == '0);
 
   logic unused_inputs;
   assign unused_inputs = ^{CFG, ctrl_i, port_ctrl_i, word_data[31:16], end_length, stamp_valid};
@@ -204,7 +221,10 @@ module omp_ts_tx_tap
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(out_q.slot_valid));
   return_event_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      evt_o.stamped == (out_q.slot_valid != '0) && !(evt_o.stamped && evt_o.unmatched));
+      evt_o.stamped == (returned != '0) && !(evt_o.stamped && evt_o.unmatched));
+  return_open_slot_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      returned[0] |-> slot_i[0].valid && slot_i[0].seq_id == out_q.seq_id);
   return_latency_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) evt_o != '0 |-> $past(
       word_end, TxStampCycles - 1

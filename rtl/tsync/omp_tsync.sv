@@ -135,6 +135,7 @@ module omp_tsync
   ) u_servo (
       .clk_i       (clk),
       .rst_ni      (rst_core_n),
+      .time_rst_ni (rst_time_n),
       .ctrl_i      (ctrl),
       .trim_i      (trim),
       .host_step_i (host_step),

@@ -134,6 +134,7 @@ module tb_ts_rx_tap;
   int unsigned        cov_unknown;
   int unsigned        cov_stamped      [NumSlots];
   int unsigned        cov_unmatched;
+  int unsigned        cov_reopened;
   int unsigned        cov_borrow;
   int unsigned        cov_carry;
   int unsigned        cov_tlv_bad;
@@ -577,6 +578,19 @@ module tb_ts_rx_tap;
       e.tx_evt = '0;
       e.frame_id = -1;
     end
+
+    // A slot closed or reopened for another sequenceId since the frame's end
+    // takes no stamp
+    for (int k = 0; k < NumSlots; k++) begin
+      if (e.egress[k].valid && !(slot[k].valid &&
+          slot[k].seq_id == 16'(take(frames[e.frame_id].data, 44, 2)))) begin
+        e.egress[k] = '0;
+        e.tx_evt.stamped = 1'b0;
+        e.tx_evt.unmatched = 1'b1;
+        cov_reopened++;
+      end
+    end
+
     if (e.frame_id >= 0 && (msg !== e.msg || rx_evt !== e.rx_evt || egress !== e.egress ||
                             tx_evt !== e.tx_evt)) begin
       frame_c f = frames[e.frame_id];
@@ -743,6 +757,7 @@ module tb_ts_rx_tap;
         "stamped Sync %0d, Pdelay_Req %0d, Pdelay_Resp %0d, unmatched %0d, borrow %0d, carry %0d",
         cov_stamped[SlotSync], cov_stamped[SlotPdelayReq], cov_stamped[SlotPdelayResp],
         cov_unmatched, cov_borrow, cov_carry);
+    $display("slots changed between a frame's end and its return %0d", cov_reopened);
     if (cov_record[MsgSync] == 0 || cov_record[MsgFollowUp] == 0 || cov_record[MsgPdelayReq] == 0 ||
         cov_record[MsgPdelayResp] == 0 || cov_record[MsgPdelayRespFollowUp] == 0)
       fail("a record type was never released");
@@ -750,7 +765,8 @@ module tb_ts_rx_tap;
       fail("an event never came");
     if (cov_stamped[0] == 0 || cov_stamped[1] == 0 || cov_stamped[2] == 0)
       fail("a slot was never stamped");
-    if (cov_borrow == 0 || cov_carry == 0 || cov_reset == 0) fail("a case was never seen");
+    if (cov_borrow == 0 || cov_carry == 0 || cov_reset == 0 || cov_reopened == 0)
+      fail("a case was never seen");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
