@@ -16,6 +16,7 @@ rtl/tsync/omp_ts_servo.sv
 rtl/tsync/omp_ts_rx_tap.sv
 rtl/tsync/omp_ts_tx_tap.sv
 rtl/tsync/omp_ts_msg_tx.sv
+rtl/tsync/omp_ts_pdelay_resp.sv
 rtl/tsync/omp_ts_pdelay.sv
 rtl/regs/omp_regs_counters.sv
 rtl/tsync/omp_ts_regs_global.sv
