@@ -529,7 +529,7 @@ module omp_ts_pdelay
     msg_i.ingress_sync,
     msg_i.ingress_steps,
     msg_i.body_time.ns[31:NsWidth],
-    job_i.value[3:1],
+    job_i.value,
     job_i.stamp,
     FractionLimit
   };
