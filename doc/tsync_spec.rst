@@ -273,9 +273,11 @@ sourcePortIdentity as requestingPortIdentity, the seconds and nanoseconds of
 the request's ingress time t2 as requestReceiptTimestamp, and the fraction of
 t2 (2^-16 ns) as correctionField. When the Pdelay_Resp's egress time t3 comes
 back, the responder asks for a Pdelay_Resp_Follow_Up with t3 and its fraction
-in the same way. A newer Pdelay_Req abandons a response in progress. If t3
-does not come back within ``PD_CTRL.EGRESS_TIMEOUT`` ticks, the response is
-abandoned and ``PD_EGRESS_TIMEOUT`` counts.
+in the same way. A newer Pdelay_Req abandons a response in progress, and a
+request still waiting at the frame builder is replaced by the newer one. If
+t3 has not come back at the ``PD_CTRL.EGRESS_TIMEOUT``-th tick after the
+builder took the Pdelay_Resp, the response is abandoned and
+``PD_EGRESS_TIMEOUT`` counts.
 
 Initiator
 ~~~~~~~~~
@@ -298,8 +300,11 @@ within 0 to 65535 (below 1 ns, the fraction that a two-step responder sends).
 A record outside that range counts ``PD_BAD_CORRECTION`` and is dropped. A
 response or follow-up that matches no open exchange, or comes from this
 core's own clock identity, counts ``PD_NO_MATCH`` and is dropped. A second
-Pdelay_Resp to one request counts ``PD_MULTIPLE``, and that exchange gives no
-result.
+Pdelay_Resp to one request counts ``PD_MULTIPLE`` and clears asCapable.
+Responses are matched against the last exchange until the next one starts,
+so a second response that comes after the exchange completed is counted as
+well. If it comes before, the exchange gives no result and is not counted as
+lost.
 
 When t1 to t4 are known the exchange is complete. Its (t3, t4) pair goes into
 the rate ratio window. Once the window holds at least two pairs,
