@@ -25,6 +25,26 @@ synth-%: | $(BUILD)
 	@grep "FLOW-040" $(SYN_BUILD)/$*/synth.log
 	@cat $(SYN_BUILD)/$*/summary.txt
 
+# The time synchronization core has no macros, so its macro list is empty.
+# TS_SYNTH_TOP and TS_SYNTH_F can name a wrapper that sets another CFG.
+TS_SYN_BUILD  = $(BUILD)/synth_tsync
+TS_SYNTH_TOP ?= omp_tsync
+TS_SYNTH_F   ?= $(TS_RTL_F)
+TS_SYNTH_SDC  = syn/omp_tsync.sdc
+TS_REPORTS    = results cells memories estimate paths ends design_rules summary
+
+.PHONY: synth-tsync
+synth-tsync: | $(BUILD)
+	@dir=$(TS_SYN_BUILD)/$(TS_SYNTH_TOP); rm -rf $$dir; mkdir -p $$dir; rc=0; \
+	gatesyn tools/synth.tcl $(TS_SYNTH_TOP) $(TS_SYNTH_F) /dev/null $(TS_SYNTH_SDC) $$dir \
+	  > $$dir/synth.log 2>&1 || { tail -n 20 $$dir/synth.log; rc=1; }; \
+	grep "FLOW-040" $$dir/synth.log || rc=1; \
+	for report in $(TS_REPORTS); do \
+	  test -s $$dir/$$report.txt || { echo "missing report $$dir/$$report.txt"; rc=1; }; done; \
+	for line in "standard cells" "worst setup slack"; do \
+	  grep "^$$line " $$dir/summary.txt 2>/dev/null || { echo "no $$line in the summary"; rc=1; }; done; \
+	exit $$rc
+
 # The netlist of the whole port as a file, for the gate-level runs
 SYNTH_NETLIST = $(SYN_BUILD)/$(SYNTH_TOP)/$(SYNTH_TOP).v
 
