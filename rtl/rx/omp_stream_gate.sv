@@ -31,6 +31,7 @@ module omp_stream_gate
   localparam int unsigned RamAddrWidth = $clog2(RamDepth);
   localparam int unsigned EntryWidth = $bits(omp_sg_entry_t);
   localparam int unsigned WordWidth = 5;
+  localparam int unsigned CounterWidth = 32;
 
   // Window layout in words: registers, admin lists, operational lists
   localparam logic [1:0] RegionRegs = 2'd0;
@@ -103,7 +104,6 @@ module omp_stream_gate
   // Registers
   omp_sg_admin_t [    NumGates-1:0] admin_q;
   logic          [    NumGates-1:0] cir_q;
-  logic          [            31:0] change_errors_q[NumGates];
   omp_sg_inst_t  [    NumGates-1:0] inst;
   logic          [    NumGates-1:0] queued;
   logic          [    NumGates-1:0] hold;
@@ -383,6 +383,31 @@ module omp_stream_gate
       ram_rdata.gate
   );
 
+  // Refusal counters, one per instance and cleared by its own word
+  logic                                  reg_write;
+  logic [NumGates-1:0]                   refusal;
+  logic [NumGates-1:0]                   error_clear;
+  logic [NumGates-1:0][CounterWidth-1:0] change_errors;
+
+  assign reg_write = tbl_reg_access && tbl_reg_ok && tbl_req_i.write;
+
+  for (genvar g = 0; g < NumGates; g++) begin : g_refusal
+    assign refusal[g] = refused && (refused_gate == GateWidth'(g));
+    assign error_clear[g] = reg_write && (tbl_word == WordChangeError)
+        && (tbl_gate == GateWidth'(g));
+  end
+
+  omp_regs_counters #(
+      .Count(NumGates),
+      .Width(CounterWidth)
+  ) u_change_errors (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .event_i(refusal),
+      .clear_i(error_clear),
+      .value_o(change_errors)
+  );
+
   // Register read
   omp_sg_gate_t oper_gate;
 
@@ -421,24 +446,21 @@ module omp_stream_gate
       WordCctNs:       reg_rdata = inst[tbl_gate].cct.ns;
       WordCctSecLo:    reg_rdata = inst[tbl_gate].cct.sec[31:0];
       WordCctSecHi:    reg_rdata = 32'(inst[tbl_gate].cct.sec[47:32]);
-      WordChangeError: reg_rdata = change_errors_q[tbl_gate];
+      WordChangeError: reg_rdata = change_errors[tbl_gate];
       default:         reg_rdata = '0;
     endcase
   end
 
-  // Register write, closed-invalid flags and the refusal counters
-  logic reg_write;
+  // Register write and closed-invalid flags
   logic cir_set;
 
-  assign reg_write = tbl_reg_access && tbl_reg_ok && tbl_req_i.write;
-  assign cir_set   = la_valid_q && !answer_open && admin_q[la_gate_q].cir_enable;
+  assign cir_set = la_valid_q && !answer_open && admin_q[la_gate_q].cir_enable;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int g = 0; g < NumGates; g++) begin
         admin_q[g]           <= '0;
         admin_q[g].gate.open <= 1'b1;
-        change_errors_q[g]   <= '0;
       end
       cir_q      <= '0;
       change_req <= '0;
@@ -473,15 +495,6 @@ module omp_stream_gate
       // A lookup's flag wins over a clear in the same cycle
       if (cir_set) begin
         cir_q[la_gate_q] <= 1'b1;
-      end
-
-      // A refusal in the clearing cycle is kept, as in every other counter
-      for (int g = 0; g < NumGates; g++) begin
-        if (reg_write && tbl_word == WordChangeError && tbl_gate == GateWidth'(g)) begin
-          change_errors_q[g] <= 32'(refused && refused_gate == GateWidth'(g));
-        end else if (refused && refused_gate == GateWidth'(g) && change_errors_q[g] != '1) begin
-          change_errors_q[g] <= change_errors_q[g] + 1'b1;
-        end
       end
 
       evt_o.config_changed <= changed;
