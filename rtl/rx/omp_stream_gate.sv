@@ -215,6 +215,7 @@ module omp_stream_gate
   omp_sg_gate_t                 la_admin_q;
   omp_sg_gate_t                 la_cur_q;
   omp_sg_gate_t                 la_prev_q;
+  logic                         la_cir_enable_q;
   logic la_sec_gt_q, la_sec_eq_q, la_ns_ge_q;
   omp_sg_gate_t answer;
   logic         answer_open;
@@ -235,6 +236,9 @@ module omp_stream_gate
       la_cur_q    <= (inst[lookup_i.gate].oper.len == '0) ? admin_q[lookup_i.gate].gate
                                                               : inst[lookup_i.gate].cur;
       la_prev_q <= inst[lookup_i.gate].prev;
+      // Taken with the rest of SG_CTRL, so that a frame judged on the old
+      // admin state never sets its flag under a new enable
+      la_cir_enable_q <= admin_q[lookup_i.gate].cir_enable;
       la_sec_gt_q <= lookup_i.arrival.sec > inst[lookup_i.gate].eff.sec;
       la_sec_eq_q <= lookup_i.arrival.sec == inst[lookup_i.gate].eff.sec;
       la_ns_ge_q <= lookup_i.arrival.ns >= inst[lookup_i.gate].eff.ns;
@@ -454,7 +458,7 @@ module omp_stream_gate
   // Register write and closed-invalid flags
   logic cir_set;
 
-  assign cir_set = la_valid_q && !answer_open && admin_q[la_gate_q].cir_enable;
+  assign cir_set = la_valid_q && !answer_open && la_cir_enable_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
