@@ -361,6 +361,18 @@ runs outside CI. A ``make`` target in a row names its own run.
      - The clear keeps an event of its own cycle
      - ``unit-stream_gate`` (the clear swept across the refusal, one cycle a
        round)
+   * - Which gate lookups see a new ``SG_CTRL`` value was not specified, so
+       the tests wrote it only with no frame in flight. A lookup also took
+       ``CLOSED_INVALID_RX_ENABLE`` a cycle later than the rest of the
+       register, so a frame judged on the old admin state could set the flag
+       under the new enable and keep the gate closed until software cleared it
+     - moderate
+     - A lookup takes every field of ``SG_CTRL`` in its own cycle. The
+       specification gives the write's cycle, two before PREADY, and the
+       lookups that see the new value
+     - ``cls_sg_ctrl_edge_10g``, ``cls_sg_ctrl_edge_1g`` (lookups one cycle
+       before, in the cycle of and one cycle after nine kinds of write, on
+       both MACs, failing on the earlier RTL)
    * - The equivalence check of the whole port gave no answer, because the
        synchronized reset flop has no partner of its own in the reference
      - moderate

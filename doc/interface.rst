@@ -878,6 +878,12 @@ Stream gates
      - not reset
      - Same layout, the running list
 
+An ``SG_CTRL`` write takes effect in the first cycle of its access phase,
+two cycles before PREADY. A gate lookup issued after that cycle sees every
+field of the new value, and one issued in that cycle or earlier sees every
+field of the old value. The specification's Stream gates section gives the
+cycle of a frame's lookup and the one exception.
+
 FRER recovery
 ^^^^^^^^^^^^^
 

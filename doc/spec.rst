@@ -1121,6 +1121,17 @@ When ``CLOSED_INVALID_RX_ENABLE`` is set, a frame that finds the gate closed
 also sets ``CLOSED_INVALID_RX``, and the gate then stays closed until
 software clears that bit.
 
+An ``SG_CTRL`` write takes effect in the first cycle of its APB access
+phase, two cycles before PREADY, like any register write. A gate lookup
+(H+5 in the decision pipeline) issued after that cycle sees every field of
+the new value, and one issued in that cycle or earlier sees every field of
+the old value. A frame is therefore never judged on the old admin state and
+flagged under the new ``CLOSED_INVALID_RX_ENABLE``, or the reverse. Clearing
+``GATE_ENABLED`` stops a running list for every later lookup. The one
+exception is a frame that arrived before a list's first entry took effect
+and is looked up after it. That frame gets the admin state that was in force
+when the updater applied the entry, 19 to 72 ns ahead of CCT.
+
 FRER recovery
 ~~~~~~~~~~~~~
 

@@ -645,6 +645,10 @@ built are covered as follows.
        running and changes pending, and a further step while the restarts
        run
      - ``unit-stream_gate``
+   * - An ``SG_CTRL`` write while frames of its gate are looked up
+     - ``cls_sg_ctrl_edge_10g``, ``cls_sg_ctrl_edge_1g`` (lookups one cycle
+       before, in the cycle of and one cycle after each kind of write, on
+       both MACs)
    * - A CAM write while frames of that stream are searched
      - ``unit-stream_cam`` (every search in flight checked against the
        ordering rule), ``cls_cam_rewrite_10g``, ``cls_cam_rewrite_2g5``,
@@ -673,10 +677,19 @@ visit from its count after reset, and because the specification fixes that
 phase only to within a cycle, it places one decision at the computed visit
 and one a cycle earlier and reads from ``RCV_DISCARDED`` which went first.
 Only ``cls_latency_*`` still reads the decision through a probe, because a
-passed frame's decision is not visible at a port. The stream gate tests write ``SG_CTRL`` only with no frame
-in flight and send no frame for 3,000 cycles after a time step, because the
-specification gives neither which lookups see a new ``SG_CTRL`` value nor a
-bound on one instance's restart.
+passed frame's decision is not visible at a port.
+
+The model takes an ``SG_CTRL`` write from the cycle two before its PREADY and
+a frame's gate lookup from five cycles after its key, and judges the lookup on
+every field of the value in force then. ``cls_sg_ctrl_edge_*`` places lookups
+one cycle before, in the cycle of and one cycle after writes that open or
+close the admin state, change or drop the IPV, set ``GATE_ENABLED``, set or
+clear ``CLOSED_INVALID_RX_ENABLE`` together with the state, and clear
+``GATE_ENABLED`` under a running list, on both MACs. A frame sent well after
+each write and a read of ``SG_STATUS`` show whether a lookup set
+``CLOSED_INVALID_RX``. The stream gate tests send no frame for 3,000 cycles
+after a time step, because the specification gives no bound on one
+instance's restart.
 
 Every register of the map is read after reset, written with patterns and
 read back, and every undecoded word of the 64 KB space is checked for

@@ -233,6 +233,30 @@ package omp_cls_ref_pkg;
     logic [2:0] ipv;
   } sg_state_t;
 
+  localparam sg_state_t SgResetAdmin = '{open: 1'b1, ipv_valid: 1'b0, ipv: 3'd0};
+
+  // The gate lookup is issued this many cycles after the key enters the CAM
+  localparam int unsigned KeyToLookupCycles = 5;
+
+  // SG_CTRL from the end of the cycle in which its write takes effect
+  typedef struct {
+    longint cycle;
+    bit enabled;
+    sg_state_t admin;
+    bit cir_enable;
+  } sg_ctrl_t;
+
+  function automatic logic [31:0] sg_ctrl_word(input sg_ctrl_t ctrl);
+    logic [31:0] word;
+    word = '0;
+    word[0] = ctrl.enabled;
+    word[1] = ctrl.admin.open;
+    word[6:4] = ctrl.admin.ipv;
+    word[7] = ctrl.admin.ipv_valid;
+    word[8] = ctrl.cir_enable;
+    return word;
+  endfunction
+
   // One stretch of a gate's history: the admin state before any list, or
   // a list running from its CCT
   class sg_epoch;
@@ -301,11 +325,12 @@ package omp_cls_ref_pkg;
     bit cir_enable;
     bit cir;
     sg_epoch epochs[$];
+    sg_ctrl_t ctrl_writes[$];
 
     function new();
       sg_epoch first;
       enabled = 1'b0;
-      admin = '{open: 1'b1, ipv_valid: 1'b0, ipv: 3'd0};
+      admin = SgResetAdmin;
       cir_enable = 1'b0;
       cir = 1'b0;
       first = new();
@@ -315,29 +340,40 @@ package omp_cls_ref_pkg;
       epochs.push_back(first);
     endfunction
 
-    // SG_CTRL value for the admin state
+    // SG_CTRL for the latest values written
     function logic [31:0] ctrl_word();
-      logic [31:0] word;
-      word = '0;
-      word[0] = enabled;
-      word[1] = admin.open;
-      word[6:4] = admin.ipv;
-      word[7] = admin.ipv_valid;
-      word[8] = cir_enable;
-      return word;
+      return sg_ctrl_word('{cycle: 0, enabled: enabled, admin: admin, cir_enable: cir_enable});
     endfunction
 
-    // Admin state written while no list runs
+    // SG_CTRL as a lookup in the given cycle sees it, every field old or
+    // every field new. A negative cycle asks for the latest values.
+    function sg_ctrl_t ctrl_at(input longint lookup_cycle);
+      sg_ctrl_t ctrl;
+      ctrl = '{cycle: 0, enabled: 1'b0, admin: SgResetAdmin, cir_enable: 1'b0};
+      foreach (ctrl_writes[i]) begin
+        if (lookup_cycle < 0 || ctrl_writes[i].cycle < lookup_cycle) ctrl = ctrl_writes[i];
+      end
+      return ctrl;
+    endfunction
+
+    // SG_CTRL written at time now, taking effect at the end of the given
+    // cycle. Clearing GATE_ENABLED stops the list and withdraws a pending
+    // change, and a gate without a list answers its admin state.
     function void set_admin(input bit gate_enabled, input sg_state_t state, input bit cir_on,
-                            input longint now);
+                            input longint now, input longint cycle);
       sg_epoch epoch;
       enabled = gate_enabled;
       admin = state;
       cir_enable = cir_on;
-      if (!epochs[$].has_list) begin
+      ctrl_writes.push_back('{cycle: cycle, enabled: gate_enabled, admin: state,
+                              cir_enable: cir_on});
+      if (!gate_enabled) begin
+        while (epochs.size() > 1 && epochs[$].start_ns > now) void'(epochs.pop_back());
+      end
+      if (!gate_enabled || !epochs[$].has_list) begin
         epoch = new();
         epoch.has_list = 1'b0;
-        epoch.admin = gate_enabled ? state : '{open: 1'b1, ipv_valid: 1'b0, ipv: 3'd0};
+        epoch.admin = state;
         epoch.start_ns = now;
         epochs.push_back(epoch);
       end
@@ -379,7 +415,7 @@ package omp_cls_ref_pkg;
       int index;
       epoch = new();
       epoch.has_list = 1'b0;
-      epoch.admin = enabled ? admin : '{open: 1'b1, ipv_valid: 1'b0, ipv: 3'd0};
+      epoch.admin = admin;
       epoch.start_ns = at_ns;
       index = epochs.size();
       while (index > 0 && epochs[index-1].start_ns > at_ns) index--;
@@ -393,9 +429,15 @@ package omp_cls_ref_pkg;
       return index;
     endfunction
 
-    function sg_state_t state_at(input longint t);
+    // State for a frame that arrived at t and is looked up in the given
+    // cycle (negative for the latest SG_CTRL). A disabled gate, and one
+    // without a list, answers the admin state of the lookup's cycle.
+    function sg_state_t state_at(input longint t, input longint lookup_cycle = -1);
       int index;
+      sg_ctrl_t ctrl;
+      ctrl = ctrl_at(lookup_cycle);
       index = epoch_index(t);
+      if (!ctrl.enabled || !epochs[index].has_list) return ctrl.admin;
       return epochs[index].state_at(t, index + 1 < epochs.size() ? epochs[index+1].start_ns : -1);
     endfunction
   endclass
@@ -615,7 +657,10 @@ package omp_cls_ref_pkg;
                                   output logic [2:0] prio);
       filter_t   f;
       sg_state_t state;
+      sg_ctrl_t  ctrl;
+      longint    lookup_cycle;
       f = filter[handle];
+      lookup_cycle = frame.key_cycle + KeyToLookupCycles;
       to_recovery = 1'b0;
       prio = parse_header(frame.data).pcp;
       if (blocked[handle]) begin
@@ -624,11 +669,12 @@ package omp_cls_ref_pkg;
         return;
       end
       if (f.gate_enable) begin
-        state = gates[f.gate].state_at(t);
+        ctrl  = gates[f.gate].ctrl_at(lookup_cycle);
+        state = gates[f.gate].state_at(t, lookup_cycle);
         if (state.ipv_valid) prio = state.ipv;
         if (!state.open || gates[f.gate].cir) begin
           count_stream(handle, StreamNotPassing, maybe);
-          if (gates[f.gate].cir_enable && !maybe) gates[f.gate].cir = 1'b1;
+          if (ctrl.cir_enable && !maybe) gates[f.gate].cir = 1'b1;
           pass = 1'b0;
           return;
         end

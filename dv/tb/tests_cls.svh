@@ -37,6 +37,10 @@ always @(posedge clk) cls_ns_ring[cycle%ClsRingSize] = time_ns_count;
 longint unsigned cls_cam_done_cycle;
 bit cls_cam_writing;
 
+// Cycle at whose end the latest SG_CTRL write takes effect
+longint cls_ctrl_done_cycle;
+bit cls_ctrl_writing;
+
 // Decisions and scoring wait while a test works out an order from the ports
 bit cls_hold;
 
@@ -184,7 +188,7 @@ function automatic void cls_resolve();
     if (!event_now.is_end) begin
       if (event_now.packet.word_cycles.size() <= event_now.header_word) break;
       if (cycle < cls_taken_cycle(event_now.packet, event_now.header_word) + 7) break;
-      if (cls_cam_writing || cls_hold) break;
+      if (cls_cam_writing || cls_ctrl_writing || cls_hold) break;
       frame.arrival_cycle = cls_taken_cycle(event_now.packet, 2) + 2;
       frame.arrival_ns = cls_ns_ring[frame.arrival_cycle%ClsRingSize];
       frame.header_cycle = cls_taken_cycle(event_now.packet, event_now.header_word) + 3;
@@ -345,13 +349,28 @@ task automatic cls_recovery(input int unsigned func, input int unsigned history_
             cls_ref.frer[func].ctrl_word());
 endtask
 
+// SG_CTRL changes at the end of the first cycle of the write's access phase,
+// two cycles before PREADY, and the frames behind it wait until that cycle is
+// known
+task automatic cls_gate_ctrl(input int unsigned gate, input bit enabled,
+                             input cls_sg_state_t state, input bit cir_enable);
+  omp_cls_ref_pkg::sg_ctrl_t ctrl;
+  ctrl = '{cycle: 0, enabled: enabled, admin: state, cir_enable: cir_enable};
+  cls_ctrl_writing = 1'b1;
+  apb_write(omp_cls_ref_pkg::sg_addr(gate, omp_cls_ref_pkg::SgCtrl),
+            omp_cls_ref_pkg::sg_ctrl_word(ctrl));
+  cls_ctrl_done_cycle = longint'(cycle) - 2;
+  cls_ref.gates[gate].set_admin(enabled, state, cir_enable,
+                                cls_ns_ring[cls_ctrl_done_cycle%ClsRingSize],
+                                cls_ctrl_done_cycle);
+  cls_ctrl_writing = 1'b0;
+endtask
+
 task automatic cls_gate_admin(input int unsigned gate, input bit enabled, input bit open,
                               input int ipv = -1, input bit cir_enable = 0);
   cls_sg_state_t state;
   state = '{open: open, ipv_valid: ipv >= 0, ipv: ipv < 0 ? 3'd0 : 3'(ipv)};
-  cls_ref.gates[gate].set_admin(enabled, state, cir_enable, now_ns());
-  apb_write(omp_cls_ref_pkg::sg_addr(gate, omp_cls_ref_pkg::SgCtrl),
-            cls_ref.gates[gate].ctrl_word());
+  cls_gate_ctrl(gate, enabled, state, cir_enable);
   wait_cycles(200);
 endtask
 
@@ -1853,6 +1872,169 @@ task automatic test_cls_cam_edge();
   cls_finish(handles, funcs);
 endtask
 
+// Lookups one cycle before, in the cycle of, and one cycle after an SG_CTRL
+// write, on both MACs. Each case restores its SG_CTRL value before the
+// write, and a frame sent well after the write shows whether a lookup set
+// CLOSED_INVALID_RX.
+localparam logic [47:0] ClsDaCtrl = 48'h02_00_5E_44_55_77;
+localparam int ClsCtrlVid = 78;
+localparam int ClsCtrlPcp = 1;
+localparam int unsigned ClsCtrlGate = 12;
+
+typedef struct {
+  string name;
+  bit list;
+  bit enabled_old;
+  cls_sg_state_t old_state;
+  bit cir_old;
+  bit enabled_new;
+  cls_sg_state_t new_state;
+  bit cir_new;
+} cls_ctrl_case_t;
+
+// The list of the GATE_ENABLED case, open with IPV 6 for every arrival
+task automatic cls_ctrl_start_list();
+  cls_sg_entry_t entries[$];
+  longint cct;
+  entries = '{cls_entry(1'b1, 50_000, 6)};
+  cls_gate_list(ClsCtrlGate, entries, 50_000, 0, 0, cct);
+  while (now_ns() < cct + 1000) @(posedge clk);
+endtask
+
+task automatic cls_ctrl_frame(input bit preemptable, output cls_frame_t frame);
+  byte unsigned data[$];
+  cls_frame_bytes(ClsDaCtrl, ClsCtrlVid, ClsCtrlPcp, -1, 64, data);
+  while (u_rx_source.busy()) @(posedge clk);
+  frame = preemptable ? cls_preemptable(data) : cls_express(data);
+endtask
+
+task automatic cls_wait_decided(input cls_frame_t frame);
+  int unsigned waited;
+  waited = 0;
+  while (!frame.decided && waited < 5000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (!frame.decided) tb_fail($sformatf("%s never decided", frame.label));
+endtask
+
+task automatic test_cls_sg_ctrl_edge();
+  int unsigned handles[$];
+  int unsigned funcs[$];
+  cls_ctrl_case_t cases[$];
+  cls_sg_state_t closed;
+  longint latency;
+  logic [31:0] status;
+  int unsigned rounds;
+  cls_setup(tx_speed_arg());
+  cls_cam(40, ClsDaCtrl, 1'b1, ClsCtrlVid);
+  cls_filter(40, 0, 1'b0, ClsCtrlGate);
+  handles = '{40};
+  closed = cls_state(1'b0, -1);
+  cases = '{
+      '{"closed to open", 0, 1, closed, 0, 1, cls_state(1'b1, 3), 0},
+      '{"open to closed", 0, 1, cls_state(1'b1, 3), 0, 1, closed, 0},
+      '{"IPV change", 0, 1, cls_state(1'b1, 2), 0, 1, cls_state(1'b1, 5), 0},
+      '{"IPV to none", 0, 1, cls_state(1'b1, 5), 0, 1, cls_state(1'b1, -1), 0},
+      '{"enabled, closed to open", 0, 0, closed, 0, 1, cls_state(1'b1, 1), 0},
+      '{"closed to open, flag enabled", 0, 1, closed, 0, 1, cls_state(1'b1, 4), 1},
+      '{"open to closed, flag enabled", 0, 1, cls_state(1'b1, -1), 0, 1, closed, 1},
+      '{"closed with the flag to open without", 0, 1, closed, 1, 1, cls_state(1'b1, 4), 0},
+      '{"GATE_ENABLED cleared with a list running", 1, 1, closed, 0, 0, closed, 0}
+  };
+  rounds = 0;
+
+  foreach (cases[i]) begin
+    cls_ctrl_case_t c;
+    c = cases[i];
+    for (int unsigned mac = 0; mac < 2; mac++) begin
+      for (int offset = -1; offset <= 1; offset++) begin
+        bit done;
+        done = 1'b0;
+        for (int tries = 0; tries < 8 && !done; tries++) begin
+          longint start;
+          longint lookup;
+          longint write_at;
+          int seen_offset;
+          bit new_view;
+          bit flag;
+          cls_sg_state_t seen;
+          cls_slot_t slot;
+          cls_frame_t frame;
+          cls_frame_t later;
+          byte unsigned data[$];
+
+          // The value before the write, with the flag cleared
+          @(negedge clk);
+          start = cycle;
+          cls_gate_ctrl(ClsCtrlGate, c.enabled_old, c.old_state, c.cir_old);
+          latency = cls_ctrl_done_cycle - start;
+          apb_write(omp_cls_ref_pkg::sg_addr(ClsCtrlGate, omp_cls_ref_pkg::SgStatus), 32'h100);
+          cls_ref.gates[ClsCtrlGate].cir = 1'b0;
+          if (c.list) cls_ctrl_start_list();
+          wait_cycles(50);
+
+          // A frame whose lookup lands offset cycles from the write's cycle
+          cls_frame_bytes(ClsDaCtrl, ClsCtrlVid, ClsCtrlPcp, -1, 64, data);
+          while (u_rx_source.busy()) @(posedge clk);
+          @(negedge clk);
+          slot = cls_plan_slot(longint'(cycle) + 40 + latency);
+          lookup = slot.taken[cls_header_word(data)] + 3 + omp_cls_ref_pkg::KeyToLookupCycles;
+          write_at = lookup - offset - latency;
+          fork
+            cls_slot_send(slot, data, mac == 1, 1'b0, frame);
+            begin
+              cls_wait_negedge(write_at);
+              cls_gate_ctrl(ClsCtrlGate, c.enabled_new, c.new_state, c.cir_new);
+            end
+          join
+          cls_wait_decided(frame);
+          seen_offset = int'(frame.key_cycle + omp_cls_ref_pkg::KeyToLookupCycles -
+                             cls_ctrl_done_cycle);
+
+          // Worked by hand: the lookup sees every field of one value
+          new_view = seen_offset >= 1;
+          if (new_view) seen = (c.list && c.enabled_new) ? cls_state(1'b1, 6) : c.new_state;
+          else seen = (c.list && c.enabled_old) ? cls_state(1'b1, 6) : c.old_state;
+          flag = !seen.open && (new_view ? c.cir_new : c.cir_old);
+          if (frame.pass != seen.open ||
+              (seen.open && frame.prio != (seen.ipv_valid ? seen.ipv : 3'(ClsCtrlPcp))))
+            tb_fail($sformatf("model: %s, lookup %0d cycle from the write, gives pass %0b prio %0d",
+                              c.name, seen_offset, frame.pass, frame.prio));
+          $display("sg_ctrl edge: %s, %s lookup in cycle %0d, written in cycle %0d (%0d): %s value, pass %0b",
+                   c.name, mac ? "preemptable" : "express", frame.key_cycle +
+                   omp_cls_ref_pkg::KeyToLookupCycles, cls_ctrl_done_cycle, seen_offset,
+                   new_view ? "new" : "old", seen.open);
+
+          // The flag, from a frame long after the write and from SG_STATUS
+          wait_cycles(100);
+          cls_ctrl_frame(mac == 1, later);
+          cls_wait_decided(later);
+          seen = (c.list && c.enabled_new) ? cls_state(1'b1, 6) : c.new_state;
+          if (later.pass != (seen.open && !flag))
+            tb_fail($sformatf("model: %s, frame after the write gives pass %0b, flag %0b", c.name,
+                              later.pass, flag));
+          flag = flag || (!seen.open && c.cir_new);
+          reg_read(omp_cls_ref_pkg::sg_addr(ClsCtrlGate, omp_cls_ref_pkg::SgStatus), status);
+          if (status[8] != flag)
+            tb_fail($sformatf("%s, lookup %0d cycle from the write: CLOSED_INVALID_RX %0b, expected %0b",
+                              c.name, seen_offset, status[8], flag));
+          if (cls_ref.gates[ClsCtrlGate].cir != flag)
+            tb_fail($sformatf("model: %s keeps CLOSED_INVALID_RX %0b, worked by hand %0b", c.name,
+                              cls_ref.gates[ClsCtrlGate].cir, flag));
+          done = seen_offset == offset;
+          rounds++;
+        end
+        if (!done)
+          tb_fail($sformatf("%s: no lookup placed %0d cycle from the write on MAC %0d", c.name,
+                            offset, mac));
+      end
+    end
+  end
+  $display("sg_ctrl edge: %0d rounds, write %0d cycles after its start", rounds, latency);
+  cls_finish(handles, funcs);
+endtask
+
 task automatic run_cls_test(input string name, output bit found);
   found = 1'b1;
   if (name.substr(0, 8) == "cls_ident") test_cls_ident();
@@ -1860,6 +2042,7 @@ task automatic run_cls_test(input string name, output bit found);
   else if (name.substr(0, 10) == "cls_max_sdu") test_cls_max_sdu();
   else if (name.substr(0, 12) == "cls_gate_edge") test_cls_gate_edge();
   else if (name.substr(0, 11) == "cls_cam_edge") test_cls_cam_edge();
+  else if (name.substr(0, 15) == "cls_sg_ctrl_edge") test_cls_sg_ctrl_edge();
   else if (name.substr(0, 19) == "cls_gate_change_only") test_cls_gate_change_only();
   else if (name.substr(0, 8) == "cls_gates") test_cls_gates();
   else if (name.substr(0, 17) == "cls_closed_invalid") test_cls_closed_invalid();

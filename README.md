@@ -126,9 +126,7 @@ names the target that measured it.
   `STREAM_SDU_DISCARD` at its end.
 - After a time step every running stream gate holds its state for about
   2,200 cycles while the instances restart one after another, and the
-  specification gives no bound per instance. Which lookups see a new
-  `SG_CTRL` value is not specified either, so the tests write it only with no
-  frame in flight.
+  specification gives no bound per instance.
 - `cls_latency_*` still measures the 12-cycle decision through a probe into
   the classifier, because a passed frame's decision cycle is not visible at
   any port. Every other top-level test reads only the ports.
