@@ -358,7 +358,10 @@ runs outside CI. A ``make`` target in a row names its own run.
    * - A write that cleared ``SG_CONFIG_CHANGE_ERROR`` in the cycle of a
        refusal lost that refusal, unlike every other counter
      - minor
-     - The clear keeps an event of its own cycle
+     - The clear keeps an event of its own cycle. The counters are now a bank
+       of the register block's shared counters with an event and a clear per
+       instance, so they saturate and clear by the same code as every other
+       counter
      - ``unit-stream_gate`` (the clear swept across the refusal, one cycle a
        round)
    * - Which gate lookups see a new ``SG_CTRL`` value was not specified, so
