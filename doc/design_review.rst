@@ -376,6 +376,16 @@ runs outside CI. A ``make`` target in a row names its own run.
      - ``cls_sg_ctrl_edge_10g``, ``cls_sg_ctrl_edge_1g`` (lookups one cycle
        before, in the cycle of and one cycle after nine kinds of write, on
        both MACs, failing on the earlier RTL)
+   * - The hold of the stream gates after a time step had no bound per
+       instance, so the tests sent no frame for 3,000 cycles after a step
+     - minor
+     - The specification bounds the release of each instance (12 cycles plus
+       110 + 6 × *L* for each held instance up to it) and gives the cycle
+       from which its lookups follow the new time
+     - ``unit-stream_gate`` (every release against the bound),
+       ``cls_gates_10g``, ``cls_gates_1g`` (frames for instances 2 and 15
+       looked up at their bounds after a backward step with all 16 on
+       lists), ``sg_restart_refused_10g``, ``sg_restart_refused_1g``
    * - The equivalence check of the whole port gave no answer, because the
        synchronized reset flop has no partner of its own in the reference
      - moderate

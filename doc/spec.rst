@@ -1090,12 +1090,8 @@ ConfigChangeTime, the end of the old list (truncated, or extended up to
 rules (see "Config change", "End of the old list" and "Time steps"), through
 the same calculator, which serves the gate list engine first. An enabled
 instance with an empty list answers its admin state and internal priority
-value. A time step holds every running or pending instance until its own
-restart is done, which takes about 2,200 cycles for all 16. A held instance
-keeps its state, and its lookups are judged against its last change time. A
-pending change whose ConfigChangeTime the new time has passed is swapped in
-at once. A restart that the calculator answers with an error stops the
-instance's list (see Config change calculator).
+value. A time step holds the running instances while they restart one after
+another (see Time-step restarts below).
 
 The updater keeps the old list's next event while a change is pending, so a
 replaced change leaves the old list exactly where it was. A replacement that
@@ -1131,6 +1127,40 @@ flagged under the new ``CLOSED_INVALID_RX_ENABLE``, or the reverse. Clearing
 exception is a frame that arrived before a list's first entry took effect
 and is looked up after it. That frame gets the admin state that was in force
 when the updater applied the entry, 19 to 72 ns ahead of CCT.
+
+Time-step restarts
+^^^^^^^^^^^^^^^^^^
+
+A time step holds every instance that runs a list, has a change pending or
+has a ConfigChange waiting, until its own restart is done. A held instance
+keeps its state, and its lookups are judged against its last change time. A
+pending change whose ConfigChangeTime the new time has passed is swapped in
+at once. A restart that the calculator answers with an error stops the
+instance's list (see Config change calculator).
+
+The sequencer restarts the held instances one at a time, in order of their
+number. One restart takes at most 110 + 6 × *L* cycles, where *L* is the
+length of the list that it walks (the pending list when the step has passed
+its CCT, and 0 when the instance runs no list). Instance *g* is therefore
+released at most 12 cycles plus the sum of 110 + 6 × *L* over the held
+instances numbered *g* or below, counted from the first cycle whose
+``ptp_time_i`` shows the step. A frame that arrives after the step and is
+looked up 35 cycles or more after its instance's release is judged on the
+new time base.
+
+The bound assumes that the calculator and the list RAM are free for the
+sequencer. It grows by up to 88 cycles for each calculation of the gate list
+engine that the calculator serves meanwhile, and the engine's own restart
+after the same step is one of them while a gate list runs. It grows by one
+cycle for each list RAM read of the updater or of software that falls in a
+cycle in which a restart reads an entry. Held instances are not visited, so
+only the instances already released read the RAM, once for each event they
+apply. A config change or restart that the sequencer has under way when the
+step comes finishes first, and the bound then counts from its end. For
+example, with all 16 instances on lists of 16 entries and a gate list
+running, instance 0 is released within 12 + 206 + 88 = 306 cycles and
+instance 15 within 12 + 16 × 206 + 88 = 3,396 cycles (6.4 us), plus any such
+RAM reads.
 
 FRER recovery
 ~~~~~~~~~~~~~

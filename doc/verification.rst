@@ -649,6 +649,10 @@ built are covered as follows.
      - ``cls_sg_ctrl_edge_10g``, ``cls_sg_ctrl_edge_1g`` (lookups one cycle
        before, in the cycle of and one cycle after each kind of write, on
        both MACs)
+   * - A time step with every stream gate instance on a list, each instance
+       checked from its own bound
+     - ``unit-stream_gate``, ``cls_gates_10g``, ``cls_gates_1g``,
+       ``sg_restart_refused_10g``, ``sg_restart_refused_1g``
    * - A CAM write while frames of that stream are searched
      - ``unit-stream_cam`` (every search in flight checked against the
        ordering rule), ``cls_cam_rewrite_10g``, ``cls_cam_rewrite_2g5``,
@@ -687,9 +691,14 @@ close the admin state, change or drop the IPV, set ``GATE_ENABLED``, set or
 clear ``CLOSED_INVALID_RX_ENABLE`` together with the state, and clear
 ``GATE_ENABLED`` under a running list, on both MACs. A frame sent well after
 each write and a read of ``SG_STATUS`` show whether a lookup set
-``CLOSED_INVALID_RX``. The stream gate tests send no frame for 3,000 cycles
-after a time step, because the specification gives no bound on one
-instance's restart.
+``CLOSED_INVALID_RX``. After a time step, ``cls_gates_*`` and
+``sg_restart_refused_*`` send each checked instance a frame that is looked up
+in the first cycle that the specification's bound allows, and the state
+before the step differs from the state after it, so a longer hold changes the
+frame's fate. ``cls_gates_*`` does this for instances 2 and 15 with all 16
+instances walking their whole lists. The unit testbench checks every release
+against the bound, adding the answers of the calculator's other port and the
+list RAM reads that meet a restart's read.
 
 Every register of the map is read after reset, written with patterns and
 read back, and every undecoded word of the 64 KB space is checked for

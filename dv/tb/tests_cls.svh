@@ -781,13 +781,54 @@ task automatic test_cls_gates();
   cls_drain();
   cls_check_stream(4, "change in the extension window");
 
-  // Backward time step with the list running
-  time_step(-7_300);
-  wait_cycles(3000);
+  // Backward time step with every instance on a list. The step takes gates 2
+  // and 15 from 7,400 ns into their common cycle, which is open, back to
+  // 100 ns, which is closed, and each gets a frame as soon as its bound lets
+  // it follow the new time. The other lists are in their last entry of 100 us
+  // on both sides of the step, so each restart walks all 16 entries.
+  begin
+    cls_sg_entry_t list_d[$];
+    cls_sg_entry_t list_long[$];
+    int lengths[omp_cls_ref_pkg::NumGates];
+    longint step_time_ns;
+    longint step_from;
+    longint step_at;
+    cls_cam(10, ClsDaB, 1'b1, 301);
+    cls_filter(10, 0, 1'b0, 15);
+    handles.push_back(10);
+    list_d = '{cls_entry(0, 7200), cls_entry(1, 7800, 2)};
+    cls_gate_admin(15, 1'b1, 1'b1, -1);
+    cls_gate_list(15, list_d, 15_000, 0, cls_ref.gates[2].epochs[$].base_ns, cct);
+    list_long.delete();
+    for (int j = 0; j < omp_cls_ref_pkg::GateDepth - 1; j++)
+      list_long.push_back(cls_entry(j % 2, 1000, j % 8));
+    list_long.push_back(cls_entry(1, 100_000, 7));
+    base = now_ns() + 60_000;
+    for (int unsigned g = 0; g < omp_cls_ref_pkg::NumGates; g++) begin
+      lengths[g] = g == 2 ? list_c.size() : g == 15 ? list_d.size() : list_long.size();
+      if (g == 2 || g == 15) continue;
+      cls_gate_admin(g, 1'b1, 1'b1, -1);
+      cls_gate_list(g, list_long, 115_000, 0, base, cct);
+    end
+    while (now_ns() < base + 24_000) @(posedge clk);
+    step_time_ns = cls_ref.gates[2].epochs[$].floor_start(now_ns() + 2000) + 7400;
+    if (step_time_ns < now_ns() + 2000) step_time_ns += 15_000;
+    while (now_ns() < step_time_ns) @(negedge clk);
+    step_from = cycle;
+    time_step(-7_300);
+    step_at = step_from + 1;
+    wait_cycles(2);
+    if (cls_step_cycle(step_from) != step_at)
+      tb_fail($sformatf("step seen in cycle %0d, expected %0d", cls_step_cycle(step_from),
+                        step_at));
+    cls_after_step(step_at, lengths, '{2, 15}, '{ClsDaA, ClsDaB}, '{-1, 301}, '{1'b0, 1'b0},
+                   "backward step");
+  end
   cls_gate_traffic(2, ClsDaA, now_ns() + 1000, now_ns() + 4 * 15_000, 40);
   cls_drain();
   cls_check_stream(4, "after a backward step");
   cls_check_stream(6, "after a backward step");
+  cls_check_stream(10, "after a backward step");
 
   // An interval below the shortest is refused
   list_b = '{cls_entry(1, 500), cls_entry(0, 14_500)};
@@ -1578,6 +1619,97 @@ task automatic cls_slot_send(input cls_slot_t slot, input byte unsigned data[$],
   end
 endtask
 
+// Release of the stream gate instances after a time step, from the
+// specification: 12 cycles, then one restart after another in order of
+// instance number, each of 110 cycles and 6 for each entry of its list. A
+// frame that arrives after the step and is looked up 35 cycles or more after
+// its instance's release is judged on the new time base. The gate list
+// engine runs no list in these tests, so the calculator is free. Each
+// instance released earlier can read the list RAM in a cycle of a later
+// restart's walk twice at most, for its first entry and for one event of its
+// own, because these lists change state far less often than a restart takes.
+localparam longint ClsHoldStartCycles = 12;
+localparam longint ClsHoldRestartCycles = 110;
+localparam longint ClsHoldEntryCycles = 6;
+localparam longint ClsHoldSettleCycles = 35;
+localparam longint ClsHoldReadsPerRelease = 2;
+
+// Cycles from the step to the first lookup of a gate that must follow the new
+// time base. lengths[h] is the list length of instance h, negative when the
+// step does not hold it.
+function automatic longint cls_hold_lookup(input int unsigned gate,
+                                           input int lengths[omp_cls_ref_pkg::NumGates]);
+  longint cycles;
+  cycles = ClsHoldStartCycles + ClsHoldSettleCycles;
+  for (int unsigned h = 0; h <= gate; h++) begin
+    if (lengths[h] < 0) continue;
+    cycles += ClsHoldRestartCycles + ClsHoldEntryCycles * longint'(lengths[h]);
+    if (h < gate) cycles += ClsHoldReadsPerRelease;
+  end
+  return cycles;
+endfunction
+
+// Cycle in which ptp_time_i first shows a step, from the time of each cycle
+function automatic longint cls_step_cycle(input longint from_cycle);
+  for (longint c = from_cycle; c <= longint'(cycle); c++) begin
+    longint diff;
+    diff = cls_ns_ring[c%ClsRingSize] - cls_ns_ring[(c-1)%ClsRingSize];
+    if (diff < 1 || diff > 2) return c;
+  end
+  return -1;
+endfunction
+
+// A 64-byte frame whose gate lookup comes in cycle lookup_at, or in the first
+// slot after it
+task automatic cls_frame_at_lookup(input logic [47:0] da, input int vid, input bit preemptable,
+                                   input longint lookup_at, output cls_frame_t frame);
+  byte unsigned data[$];
+  cls_slot_t slot;
+  longint first_data;
+  longint lookup;
+  cls_frame_bytes(da, vid, 0, -1, 64, data);
+  while (u_rx_source.busy()) @(posedge clk);
+  @(negedge clk);
+  first_data = longint'(cycle) + 4;
+  forever begin
+    slot = cls_plan_slot(first_data);
+    lookup = slot.taken[cls_header_word(data)] + 3 + omp_cls_ref_pkg::KeyToLookupCycles;
+    if (lookup >= lookup_at) break;
+    first_data += lookup_at - lookup;
+  end
+  cls_slot_send(slot, data, preemptable, 1'b0, frame);
+endtask
+
+// A frame of each listed gate looked up from the cycle in which the
+// specification lets it see the new time base after the step of cycle
+// step_at, which must pass or be discarded as given
+task automatic cls_after_step(input longint step_at, input int lengths[omp_cls_ref_pkg::NumGates],
+                              input int unsigned gates[$], input logic [47:0] addresses[$],
+                              input int vids[$], input bit pass[$], input string label);
+  cls_frame_t frames[$];
+  foreach (gates[i]) begin
+    cls_frame_t frame;
+    cls_frame_at_lookup(addresses[i], vids[i], i % 2 == 1,
+                        step_at + cls_hold_lookup(gates[i], lengths), frame);
+    frames.push_back(frame);
+  end
+  foreach (frames[i]) begin
+    longint lookup;
+    longint bound;
+    cls_wait_decided(frames[i]);
+    lookup = frames[i].key_cycle + omp_cls_ref_pkg::KeyToLookupCycles;
+    bound = cls_hold_lookup(gates[i], lengths);
+    if (longint'(frames[i].arrival_cycle) <= step_at || lookup < step_at + bound)
+      tb_fail($sformatf("%s: gate %0d frame arrives in cycle %0d, looked up in %0d, step in %0d",
+                        label, gates[i], frames[i].arrival_cycle, lookup, step_at));
+    if (frames[i].pass != pass[i])
+      tb_fail($sformatf("model: %s: gate %0d frame gives pass %0b, worked by hand %0b", label,
+                        gates[i], frames[i].pass, pass[i]));
+    $display("%s: gate %0d looked up %0d cycles after the step, bound %0d, pass %0b", label,
+             gates[i], lookup - step_at, bound, pass[i]);
+  end
+endtask
+
 localparam logic [47:0] ClsDaEdge = 48'h02_00_5E_44_55_66;
 localparam int ClsEdgeVid = 77;
 localparam int ClsEdgePcp = 6;
@@ -2001,10 +2133,11 @@ task automatic test_cls_sg_ctrl_edge();
               (seen.open && frame.prio != (seen.ipv_valid ? seen.ipv : 3'(ClsCtrlPcp))))
             tb_fail($sformatf("model: %s, lookup %0d cycle from the write, gives pass %0b prio %0d",
                               c.name, seen_offset, frame.pass, frame.prio));
-          $display("sg_ctrl edge: %s, %s lookup in cycle %0d, written in cycle %0d (%0d): %s value, pass %0b",
-                   c.name, mac ? "preemptable" : "express", frame.key_cycle +
-                   omp_cls_ref_pkg::KeyToLookupCycles, cls_ctrl_done_cycle, seen_offset,
-                   new_view ? "new" : "old", seen.open);
+          $display("sg_ctrl edge: %s, %s lookup in cycle %0d, written in cycle %0d (%0d): %s",
+                   c.name, mac ? "preemptable" : "express",
+                   frame.key_cycle + omp_cls_ref_pkg::KeyToLookupCycles, cls_ctrl_done_cycle,
+                   seen_offset, $sformatf("%s value, pass %0b", new_view ? "new" : "old",
+                                          seen.open));
 
           // The flag, from a frame long after the write and from SG_STATUS
           wait_cycles(100);
@@ -2017,8 +2150,8 @@ task automatic test_cls_sg_ctrl_edge();
           flag = flag || (!seen.open && c.cir_new);
           reg_read(omp_cls_ref_pkg::sg_addr(ClsCtrlGate, omp_cls_ref_pkg::SgStatus), status);
           if (status[8] != flag)
-            tb_fail($sformatf("%s, lookup %0d cycle from the write: CLOSED_INVALID_RX %0b, expected %0b",
-                              c.name, seen_offset, status[8], flag));
+            tb_fail($sformatf("%s, lookup %0d cycle from the write: CLOSED_INVALID_RX %0b",
+                              c.name, seen_offset, status[8]));
           if (cls_ref.gates[ClsCtrlGate].cir != flag)
             tb_fail($sformatf("model: %s keeps CLOSED_INVALID_RX %0b, worked by hand %0b", c.name,
                               cls_ref.gates[ClsCtrlGate].cir, flag));

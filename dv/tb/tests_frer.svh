@@ -751,30 +751,40 @@ task automatic sg_read_cct(input int unsigned gate, output logic [31:0] values[3
 endtask
 
 // An epoch step whose restart the calculator refuses. The instance then
-// answers its admin state with one error counted. Nothing is sent while the
-// instances restart.
+// answers its admin state with one error counted, first to a frame looked up
+// as soon as the specification's bound lets it follow the step.
 task automatic sg_refused_step(input int unsigned gate, input longint delta_sec, input bit changed,
                                input bit pending, input string label);
   logic [31:0] errors;
   logic [31:0] value;
   cls_sg_state_t admin;
+  int lengths[omp_cls_ref_pkg::NumGates];
+  longint step_from;
   cls_drain();
   apb_write(RegIrqStatus, (32'(1) << omp_cls_ref_pkg::IrqSgChanged) |
             (32'(1) << omp_cls_ref_pkg::IrqSgError));
   reg_read(omp_cls_ref_pkg::sg_addr(gate, omp_cls_ref_pkg::SgConfigChangeError), errors);
+  foreach (lengths[h]) lengths[h] = -1;
+  lengths[gate] = 0;
+  foreach (cls_ref.gates[gate].epochs[i])
+    if (cls_ref.gates[gate].epochs[i].entries.size() > lengths[gate])
+      lengths[gate] = cls_ref.gates[gate].epochs[i].entries.size();
+  admin = cls_ref.gates[gate].admin;
+  @(negedge clk);
+  step_from = cycle;
   epoch_step(delta_sec);
+  cls_ref.gates[gate].stop(now_ns());
+  cls_after_step(step_from + 1, lengths, '{gate}, '{SgDaStop}, '{-1}, '{admin.open}, label);
   wait_cycles(3000);
   reg_expect(omp_cls_ref_pkg::sg_addr(gate, omp_cls_ref_pkg::SgConfigChangeError), errors + 1,
              {label, ": SG_CONFIG_CHANGE_ERROR"});
   cls_expect_irq(omp_cls_ref_pkg::IrqSgError, 1'b1, label);
   cls_expect_irq(omp_cls_ref_pkg::IrqSgChanged, changed, label);
-  admin = cls_ref.gates[gate].admin;
   reg_read(omp_cls_ref_pkg::sg_addr(gate, omp_cls_ref_pkg::SgStatus), value);
   if (value[0] != pending || value[1] != admin.open || value[7] != admin.ipv_valid ||
       (admin.ipv_valid && value[6:4] != admin.ipv))
     tb_fail($sformatf("%s: SG_STATUS[%0d] is 0x%08h after the refused restart", label, gate,
                       value));
-  cls_ref.gates[gate].stop(now_ns());
   $display("stream gate %0d: %s: step of %0d s refused", gate, label, delta_sec);
 endtask
 

@@ -26,6 +26,14 @@ module tb_stream_gate;
   // A step of this many seconds puts every base more than 2^64 ns away, past
   // what the calculator takes
   localparam longint FarSec = 64'd20_000_000_000;
+  // Release of a held instance after a step, from the specification: 12
+  // cycles from the step at the port, less the 3 of its detection, then one
+  // restart after another of 110 cycles and 6 for each list entry, and 88
+  // for each calculation of the other port
+  localparam longint HoldStartCycles = 9;
+  localparam longint HoldRestartCycles = 110;
+  localparam longint HoldEntryCycles = 6;
+  localparam longint HoldCalcCycles = 88;
 
   // Register words of instance g, byte offsets
   localparam int unsigned OffCtrl = 'h00;
@@ -751,6 +759,75 @@ module tb_stream_gate;
       if (cycle_count - step_cycle > restart_cycles) restart_cycles <= cycle_count - step_cycle;
       step_cycle <= -1;
     end
+  end
+
+  // Longest list a restart can walk: the one in force at t or one after it
+  function automatic longint restart_len(int g, longint t);
+    longint len;
+    int e;
+    len = requested[g] ? adm[g].len : 0;
+    e = 0;
+    for (int i = 0; i < epochs[g].size(); i++) if (epochs[g][i].cct <= t) e = i;
+    for (int i = e; i < epochs[g].size(); i++) if (epochs[g][i].len > len) len = epochs[g][i].len;
+    return len;
+  endfunction
+
+  // Hold after a step: every held instance is released within the bound,
+  // which counts from the step, or from the end of work that the sequencer
+  // had under way then. Calculations of the other port and list RAM reads
+  // that meet a read of a restart add to it.
+  bit     hold_was    [NumGates];
+  bit     held        [NumGates];
+  bit     released    [NumGates];
+  longint held_len    [NumGates];
+  longint hold_step;
+  longint hold_base;
+  longint hold_calcs;
+  longint hold_ram_waits;
+  longint hold_checked;
+  longint hold_least_margin;
+  longint hold_longest;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_step <= -1;
+      hold_base <= -1;
+    end else if (time_step) begin
+      hold_step <= cycle_count;
+      hold_base <= (u_dut.u_config.state_q == u_dut.u_config.StIdle) ? cycle_count : -1;
+      hold_calcs <= 0;
+      hold_ram_waits <= 0;
+    end else if (hold_step >= 0) begin
+      if (hold_base < 0 && u_dut.u_config.state_q == u_dut.u_config.StIdle)
+        hold_base <= cycle_count - 1;
+      if (cc_rsp[0].ready) hold_calcs <= hold_calcs + 1;
+      if (u_dut.seq_req && (u_dut.upd_req || u_dut.tbl_ram_req))
+        hold_ram_waits <= hold_ram_waits + 1;
+      if (cycle_count == hold_step + 1) begin
+        for (int g = 0; g < NumGates; g++) begin
+          held[g] = u_dut.hold[g];
+          released[g] = 0;
+          held_len[g] = restart_len(g, now_ns);
+        end
+      end
+      for (int g = 0; g < NumGates; g++) begin
+        if (held[g] && !released[g] && hold_was[g] && !u_dut.hold[g] &&
+            cycle_count > hold_step + 1) begin
+          longint bound;
+          bound = HoldStartCycles + HoldCalcCycles * hold_calcs + hold_ram_waits;
+          for (int h = 0; h <= g; h++)
+            if (held[h]) bound += HoldRestartCycles + HoldEntryCycles * held_len[h];
+          if (hold_base < 0 || cycle_count - hold_base > bound)
+            fail($sformatf("gate %0d released %0d cycles after the step, bound %0d from cycle %0d",
+                           g, cycle_count - hold_step, bound, hold_base));
+          if (hold_base >= 0 && bound - (cycle_count - hold_base) < hold_least_margin)
+            hold_least_margin = bound - (cycle_count - hold_base);
+          if (cycle_count - hold_step > hold_longest) hold_longest = cycle_count - hold_step;
+          hold_checked++;
+          released[g] = 1;
+        end
+      end
+    end
+    for (int g = 0; g < NumGates; g++) hold_was[g] <= u_dut.hold[g];
   end
 
   task automatic step_time(longint delta);
@@ -1562,6 +1639,9 @@ module tb_stream_gate;
     quiet_until    = 0;
     step_cycle     = -1;
     restart_cycles = 0;
+    hold_checked   = 0;
+    hold_least_margin = longint'(1) << 40;
+    hold_longest   = 0;
     lookups_on     = 0;
     gcl_noise      = 0;
     tbl_req        = '0;
@@ -1707,6 +1787,9 @@ module tb_stream_gate;
     $display("%0d cycles, longest restart of all instances %0d cycles", cycle_count,
              restart_cycles);
     if (restart_cycles >= StepQuietCycles) fail("restart longer than the quiet time");
+    $display("holds after a step: %0d releases checked, longest %0d cycles, least margin %0d",
+             hold_checked, hold_longest, hold_least_margin);
+    if (hold_checked == 0) fail("no release after a step checked");
     $display("lookups checked %0d (in a restart %0d), not checked %0d (request %0d, restart %0d)",
              checked, restart_checked, unchecked, unchecked_request, unchecked_restart);
     $display("lookups near a change %0d, closed %0d", near_change, closed_seen);

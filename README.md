@@ -124,9 +124,11 @@ names the target that measured it.
   not tell an intact frame that its decision discarded from a corrupt one.
   An oversize frame that its gate or recovery discarded is also counted in
   `STREAM_SDU_DISCARD` at its end.
-- After a time step every running stream gate holds its state for about
-  2,200 cycles while the instances restart one after another, and the
-  specification gives no bound per instance.
+- After a time step every running stream gate keeps its state until its own
+  restart, and the instances restart one after another. The specification
+  bounds each release, and with all 16 instances on lists of 16 entries the
+  last is held for up to 3,396 cycles (6.4 us) plus any list RAM waits.
+  Frames looked up in that time are judged on the time before the step.
 - `cls_latency_*` still measures the 12-cycle decision through a probe into
   the classifier, because a passed frame's decision cycle is not visible at
   any port. Every other top-level test reads only the ports.
