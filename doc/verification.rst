@@ -808,7 +808,8 @@ reduced sizes or unit by unit, because a run completes in under an hour on
 four threads. The RAM macros stand in columns along the bottom and top
 edges of the core, and the pins are on the left and right edges. The first
 two runs below were made on the RTL before the receive-side and timing
-changes of this release, the third on its final RTL.
+changes of release 1.0, the third on its final RTL and the fourth on the
+current RTL, after the stream gate changes.
 
 .. list-table::
    :header-rows: 1
@@ -841,3 +842,10 @@ changes of this release, the third on its final RTL.
      - +47.7 ps
      - +855.7 ps
      - +16.0 ps
+   * - Fourth, the current RTL (29 min on four threads, loaded machine)
+     - 0
+     - 0
+     - +209.1 ps
+     - +44.3 ps
+     - +837.5 ps
+     - +16.9 ps

@@ -10,8 +10,11 @@ into express frames and reassembled preemptable frames, identified as
 streams, filtered by IEEE 802.1Qci stream filters and stream gates, passed
 through IEEE 802.1CB vector recovery and handed to the fabric.
 
-This is release 1.0. The measured results below were taken on its RTL, and
-the known issues at the end list what it does not do or has not shown.
+This is release 1.0 with later changes to the stream gates. The synthesis,
+layout, equivalence, gate-level and reset figures below were measured on the
+current RTL. The other figures were measured on the RTL of release 1.0 and
+have not been taken again as a whole. The known issues at the end list what
+the port does not do or has not shown.
 
 ```
  fabric ─► frer_gen ─► eq_mgr ══ 32 KB SRAM ══► tx_sel ─► mm_tx ─► xgmii_enc ─► XGMII TX
@@ -103,11 +106,11 @@ names the target that measured it.
 | Express start under preemptable load | within the reference model's bound | 40 to 100 cycles at 10 Gb/s (bound 101 to 183), 138 to 442 at 2.5 Gb/s (bound 341 to 669), 325 to 1128 at 1 Gb/s (bound 822 to 1641) (`make test`) |
 | Express start on an idle link | 20 cycles from the head of the queue | 7 cycles at 10 Gb/s and 4 at 2.5 and 1 Gb/s (`tx_single_*`, `make test`) |
 | Stream gate and FRER decision | within 12 cycles of the R-tag's last byte | 11 cycles at 10, 2.5 and 1 Gb/s, for express and preemptable frames, with and without a C-tag (`cls_latency_*`, `make test`) |
-| Clock | 533 MHz (1876 ps) in ASAP7 | worst setup slack +69.1 ps at the slow corner with no negative slack, 316,861 cells and 20 RAM macros (`make synth`) |
-| Layout | every net routed, no router DRC violation, no negative setup or hold slack at both corners | whole port at full size on a 560 um square die at 31% utilization: 0 unrouted nets of 355,964, 0 router violations, setup +273.1 ps (slow) and +855.7 ps (fast), hold +47.7 ps (slow) and +16.0 ps (fast), a minimum and a maximum delay on every port (`make pnr`) |
-| Equivalence | routed netlist proved equal to its RTL | proved from reset in two links, each with a decided answer: the synthesized netlist that layout read against the RTL (383 s, 9.4 GB) and the routed netlist against that netlist, register by register (23 s) (`make equiv`); the direct proof of the routed netlist against the RTL also passed (385 s, `make equiv-rtl`) |
+| Clock | 533 MHz (1876 ps) in ASAP7 | worst setup slack +60.3 ps at the slow corner with no negative slack, 316,887 cells and 20 RAM macros (`make synth`) |
+| Layout | every net routed, no router DRC violation, no negative setup or hold slack at both corners | whole port at full size on a 560 um square die at 31% utilization: 0 unrouted nets of 354,797, 0 router violations, setup +209.1 ps (slow) and +837.5 ps (fast), hold +44.3 ps (slow) and +16.9 ps (fast), a minimum and a maximum delay on every port (`make pnr`) |
+| Equivalence | routed netlist proved equal to its RTL | proved from reset in two links, each with a decided answer: the synthesized netlist that layout read against the RTL (767 s, 9.0 GB) and the routed netlist against that netlist, register by register (39 s) (`make equiv`). The direct proof of the routed netlist against the RTL (`make equiv-rtl`) passed on release 1.0 and was not run on this netlist |
 | Gate-level test | the synthesized port passes a top-level test with frames both ways, the gate list, preemption and the classifier | `sys_all_10g` passes on the netlist that was laid out, 80 us simulated (`make gls`) |
-| Reset from an unknown state | every control output known from the first cycle after reset | every listed control output known in each of the 2,000 cycles after reset, 36,494 of 77,808 flops still unknown then, 379 of them among the 39,404 flops with a reset (`make reset-x`) |
+| Reset from an unknown state | every control output known from the first cycle after reset | every listed control output known in each of the 2,000 cycles after reset, 36,495 of 77,809 flops still unknown then, 379 of them among the 39,404 flops with a reset (`make reset-x`) |
 | Proofs | the four properties proved, or bounded past their covers | recovery unbounded (k-induction), reassembly, gate and express wait bounded at depths 33, 33 and 38, past their covers' steps 32, 32 and 37; four planted bugs each caught (`make formal`) |
 | Coverage | 90% of lines and branches, every cover point hit | 98.4% of lines and 96.8% of branches of `rtl/` with no exclusions, 135 of 135 cover point bins hit, over 195 top-level tests and 58 unit seeds that all pass under Verilator (`make coverage`) |
 | CI | within about 150 core-minutes | 23.4 minutes on 8 cores and 139 core-minutes of user and system time (`.ci/run` on a fresh clone) |
