@@ -159,9 +159,9 @@ equiv-rtl:
 
 # The routed port is proved in two links (make equiv): the synthesized
 # netlist against the RTL, then the routed netlist against the synthesized
-# one that layout read. The direct job above passed in 385 s on the final
-# routed netlist, but a real difference makes it search without an answer
-# until its budget ends, so the two links, which tell which step a difference
+# one that layout read. The direct job above passed in 385 s on the routed
+# netlist of release 1.0, but a real difference makes it search without an
+# answer until its budget ends, so the two links, which tell which step a difference
 # comes from, are the sign-off. The second takes under a minute. The router keeps the registers one to
 # one under their names, so the second link pairs them, with the control
 # rule on. It takes the router's copy of the netlist only if it equals
