@@ -358,9 +358,34 @@ runs outside CI. A ``make`` target in a row names its own run.
    * - A write that cleared ``SG_CONFIG_CHANGE_ERROR`` in the cycle of a
        refusal lost that refusal, unlike every other counter
      - minor
-     - The clear keeps an event of its own cycle
+     - The clear keeps an event of its own cycle. The counters are now a bank
+       of the register block's shared counters with an event and a clear per
+       instance, so they saturate and clear by the same code as every other
+       counter
      - ``unit-stream_gate`` (the clear swept across the refusal, one cycle a
        round)
+   * - Which gate lookups see a new ``SG_CTRL`` value was not specified, so
+       the tests wrote it only with no frame in flight. A lookup also took
+       ``CLOSED_INVALID_RX_ENABLE`` a cycle later than the rest of the
+       register, so a frame judged on the old admin state could set the flag
+       under the new enable and keep the gate closed until software cleared it
+     - moderate
+     - A lookup takes every field of ``SG_CTRL`` in its own cycle. The
+       specification gives the write's cycle, two before PREADY, and the
+       lookups that see the new value
+     - ``cls_sg_ctrl_edge_10g``, ``cls_sg_ctrl_edge_1g`` (lookups one cycle
+       before, in the cycle of and one cycle after nine kinds of write, on
+       both MACs, failing on the earlier RTL)
+   * - The hold of the stream gates after a time step had no bound per
+       instance, so the tests sent no frame for 3,000 cycles after a step
+     - minor
+     - The specification bounds the release of each instance (12 cycles plus
+       110 + 6 × *L* for each held instance up to it) and gives the cycle
+       from which its lookups follow the new time
+     - ``unit-stream_gate`` (every release against the bound),
+       ``cls_gates_10g``, ``cls_gates_1g`` (frames for instances 2 and 15
+       looked up at their bounds after a backward step with all 16 on
+       lists), ``sg_restart_refused_10g``, ``sg_restart_refused_1g``
    * - The equivalence check of the whole port gave no answer, because the
        synchronized reset flop has no partner of its own in the reference
      - moderate

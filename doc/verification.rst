@@ -645,6 +645,14 @@ built are covered as follows.
        running and changes pending, and a further step while the restarts
        run
      - ``unit-stream_gate``
+   * - An ``SG_CTRL`` write while frames of its gate are looked up
+     - ``cls_sg_ctrl_edge_10g``, ``cls_sg_ctrl_edge_1g`` (lookups one cycle
+       before, in the cycle of and one cycle after each kind of write, on
+       both MACs)
+   * - A time step with every stream gate instance on a list, each instance
+       checked from its own bound
+     - ``unit-stream_gate``, ``cls_gates_10g``, ``cls_gates_1g``,
+       ``sg_restart_refused_10g``, ``sg_restart_refused_1g``
    * - A CAM write while frames of that stream are searched
      - ``unit-stream_cam`` (every search in flight checked against the
        ordering rule), ``cls_cam_rewrite_10g``, ``cls_cam_rewrite_2g5``,
@@ -673,10 +681,24 @@ visit from its count after reset, and because the specification fixes that
 phase only to within a cycle, it places one decision at the computed visit
 and one a cycle earlier and reads from ``RCV_DISCARDED`` which went first.
 Only ``cls_latency_*`` still reads the decision through a probe, because a
-passed frame's decision is not visible at a port. The stream gate tests write ``SG_CTRL`` only with no frame
-in flight and send no frame for 3,000 cycles after a time step, because the
-specification gives neither which lookups see a new ``SG_CTRL`` value nor a
-bound on one instance's restart.
+passed frame's decision is not visible at a port.
+
+The model takes an ``SG_CTRL`` write from the cycle two before its PREADY and
+a frame's gate lookup from five cycles after its key, and judges the lookup on
+every field of the value in force then. ``cls_sg_ctrl_edge_*`` places lookups
+one cycle before, in the cycle of and one cycle after writes that open or
+close the admin state, change or drop the IPV, set ``GATE_ENABLED``, set or
+clear ``CLOSED_INVALID_RX_ENABLE`` together with the state, and clear
+``GATE_ENABLED`` under a running list, on both MACs. A frame sent well after
+each write and a read of ``SG_STATUS`` show whether a lookup set
+``CLOSED_INVALID_RX``. After a time step, ``cls_gates_*`` and
+``sg_restart_refused_*`` send each checked instance a frame that is looked up
+in the first cycle that the specification's bound allows, and the state
+before the step differs from the state after it, so a longer hold changes the
+frame's fate. ``cls_gates_*`` does this for instances 2 and 15 with all 16
+instances walking their whole lists. The unit testbench checks every release
+against the bound, adding the answers of the calculator's other port and the
+list RAM reads that meet a restart's read.
 
 Every register of the map is read after reset, written with patterns and
 read back, and every undecoded word of the 64 KB space is checked for
@@ -786,7 +808,8 @@ reduced sizes or unit by unit, because a run completes in under an hour on
 four threads. The RAM macros stand in columns along the bottom and top
 edges of the core, and the pins are on the left and right edges. The first
 two runs below were made on the RTL before the receive-side and timing
-changes of this release, the third on its final RTL.
+changes of release 1.0, the third on its final RTL and the fourth on the
+current RTL, after the stream gate changes.
 
 .. list-table::
    :header-rows: 1
@@ -819,3 +842,10 @@ changes of this release, the third on its final RTL.
      - +47.7 ps
      - +855.7 ps
      - +16.0 ps
+   * - Fourth, the current RTL (29 min on four threads, loaded machine)
+     - 0
+     - 0
+     - +209.1 ps
+     - +44.3 ps
+     - +837.5 ps
+     - +16.9 ps

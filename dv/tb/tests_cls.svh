@@ -37,6 +37,10 @@ always @(posedge clk) cls_ns_ring[cycle%ClsRingSize] = time_ns_count;
 longint unsigned cls_cam_done_cycle;
 bit cls_cam_writing;
 
+// Cycle at whose end the latest SG_CTRL write takes effect
+longint cls_ctrl_done_cycle;
+bit cls_ctrl_writing;
+
 // Decisions and scoring wait while a test works out an order from the ports
 bit cls_hold;
 
@@ -184,7 +188,7 @@ function automatic void cls_resolve();
     if (!event_now.is_end) begin
       if (event_now.packet.word_cycles.size() <= event_now.header_word) break;
       if (cycle < cls_taken_cycle(event_now.packet, event_now.header_word) + 7) break;
-      if (cls_cam_writing || cls_hold) break;
+      if (cls_cam_writing || cls_ctrl_writing || cls_hold) break;
       frame.arrival_cycle = cls_taken_cycle(event_now.packet, 2) + 2;
       frame.arrival_ns = cls_ns_ring[frame.arrival_cycle%ClsRingSize];
       frame.header_cycle = cls_taken_cycle(event_now.packet, event_now.header_word) + 3;
@@ -345,13 +349,28 @@ task automatic cls_recovery(input int unsigned func, input int unsigned history_
             cls_ref.frer[func].ctrl_word());
 endtask
 
+// SG_CTRL changes at the end of the first cycle of the write's access phase,
+// two cycles before PREADY, and the frames behind it wait until that cycle is
+// known
+task automatic cls_gate_ctrl(input int unsigned gate, input bit enabled,
+                             input cls_sg_state_t state, input bit cir_enable);
+  omp_cls_ref_pkg::sg_ctrl_t ctrl;
+  ctrl = '{cycle: 0, enabled: enabled, admin: state, cir_enable: cir_enable};
+  cls_ctrl_writing = 1'b1;
+  apb_write(omp_cls_ref_pkg::sg_addr(gate, omp_cls_ref_pkg::SgCtrl),
+            omp_cls_ref_pkg::sg_ctrl_word(ctrl));
+  cls_ctrl_done_cycle = longint'(cycle) - 2;
+  cls_ref.gates[gate].set_admin(enabled, state, cir_enable,
+                                cls_ns_ring[cls_ctrl_done_cycle%ClsRingSize],
+                                cls_ctrl_done_cycle);
+  cls_ctrl_writing = 1'b0;
+endtask
+
 task automatic cls_gate_admin(input int unsigned gate, input bit enabled, input bit open,
                               input int ipv = -1, input bit cir_enable = 0);
   cls_sg_state_t state;
   state = '{open: open, ipv_valid: ipv >= 0, ipv: ipv < 0 ? 3'd0 : 3'(ipv)};
-  cls_ref.gates[gate].set_admin(enabled, state, cir_enable, now_ns());
-  apb_write(omp_cls_ref_pkg::sg_addr(gate, omp_cls_ref_pkg::SgCtrl),
-            cls_ref.gates[gate].ctrl_word());
+  cls_gate_ctrl(gate, enabled, state, cir_enable);
   wait_cycles(200);
 endtask
 
@@ -762,13 +781,54 @@ task automatic test_cls_gates();
   cls_drain();
   cls_check_stream(4, "change in the extension window");
 
-  // Backward time step with the list running
-  time_step(-7_300);
-  wait_cycles(3000);
+  // Backward time step with every instance on a list. The step takes gates 2
+  // and 15 from 7,400 ns into their common cycle, which is open, back to
+  // 100 ns, which is closed, and each gets a frame as soon as its bound lets
+  // it follow the new time. The other lists are in their last entry of 100 us
+  // on both sides of the step, so each restart walks all 16 entries.
+  begin
+    cls_sg_entry_t list_d[$];
+    cls_sg_entry_t list_long[$];
+    int lengths[omp_cls_ref_pkg::NumGates];
+    longint step_time_ns;
+    longint step_from;
+    longint step_at;
+    cls_cam(10, ClsDaB, 1'b1, 301);
+    cls_filter(10, 0, 1'b0, 15);
+    handles.push_back(10);
+    list_d = '{cls_entry(0, 7200), cls_entry(1, 7800, 2)};
+    cls_gate_admin(15, 1'b1, 1'b1, -1);
+    cls_gate_list(15, list_d, 15_000, 0, cls_ref.gates[2].epochs[$].base_ns, cct);
+    list_long.delete();
+    for (int j = 0; j < omp_cls_ref_pkg::GateDepth - 1; j++)
+      list_long.push_back(cls_entry(j % 2, 1000, j % 8));
+    list_long.push_back(cls_entry(1, 100_000, 7));
+    base = now_ns() + 60_000;
+    for (int unsigned g = 0; g < omp_cls_ref_pkg::NumGates; g++) begin
+      lengths[g] = g == 2 ? list_c.size() : g == 15 ? list_d.size() : list_long.size();
+      if (g == 2 || g == 15) continue;
+      cls_gate_admin(g, 1'b1, 1'b1, -1);
+      cls_gate_list(g, list_long, 115_000, 0, base, cct);
+    end
+    while (now_ns() < base + 24_000) @(posedge clk);
+    step_time_ns = cls_ref.gates[2].epochs[$].floor_start(now_ns() + 2000) + 7400;
+    if (step_time_ns < now_ns() + 2000) step_time_ns += 15_000;
+    while (now_ns() < step_time_ns) @(negedge clk);
+    step_from = cycle;
+    time_step(-7_300);
+    step_at = step_from + 1;
+    wait_cycles(2);
+    if (cls_step_cycle(step_from) != step_at)
+      tb_fail($sformatf("step seen in cycle %0d, expected %0d", cls_step_cycle(step_from),
+                        step_at));
+    cls_after_step(step_at, lengths, '{2, 15}, '{ClsDaA, ClsDaB}, '{-1, 301}, '{1'b0, 1'b0},
+                   "backward step");
+  end
   cls_gate_traffic(2, ClsDaA, now_ns() + 1000, now_ns() + 4 * 15_000, 40);
   cls_drain();
   cls_check_stream(4, "after a backward step");
   cls_check_stream(6, "after a backward step");
+  cls_check_stream(10, "after a backward step");
 
   // An interval below the shortest is refused
   list_b = '{cls_entry(1, 500), cls_entry(0, 14_500)};
@@ -1559,6 +1619,97 @@ task automatic cls_slot_send(input cls_slot_t slot, input byte unsigned data[$],
   end
 endtask
 
+// Release of the stream gate instances after a time step, from the
+// specification: 12 cycles, then one restart after another in order of
+// instance number, each of 110 cycles and 6 for each entry of its list. A
+// frame that arrives after the step and is looked up 35 cycles or more after
+// its instance's release is judged on the new time base. The gate list
+// engine runs no list in these tests, so the calculator is free. Each
+// instance released earlier can read the list RAM in a cycle of a later
+// restart's walk twice at most, for its first entry and for one event of its
+// own, because these lists change state far less often than a restart takes.
+localparam longint ClsHoldStartCycles = 12;
+localparam longint ClsHoldRestartCycles = 110;
+localparam longint ClsHoldEntryCycles = 6;
+localparam longint ClsHoldSettleCycles = 35;
+localparam longint ClsHoldReadsPerRelease = 2;
+
+// Cycles from the step to the first lookup of a gate that must follow the new
+// time base. lengths[h] is the list length of instance h, negative when the
+// step does not hold it.
+function automatic longint cls_hold_lookup(input int unsigned gate,
+                                           input int lengths[omp_cls_ref_pkg::NumGates]);
+  longint cycles;
+  cycles = ClsHoldStartCycles + ClsHoldSettleCycles;
+  for (int unsigned h = 0; h <= gate; h++) begin
+    if (lengths[h] < 0) continue;
+    cycles += ClsHoldRestartCycles + ClsHoldEntryCycles * longint'(lengths[h]);
+    if (h < gate) cycles += ClsHoldReadsPerRelease;
+  end
+  return cycles;
+endfunction
+
+// Cycle in which ptp_time_i first shows a step, from the time of each cycle
+function automatic longint cls_step_cycle(input longint from_cycle);
+  for (longint c = from_cycle; c <= longint'(cycle); c++) begin
+    longint diff;
+    diff = cls_ns_ring[c%ClsRingSize] - cls_ns_ring[(c-1)%ClsRingSize];
+    if (diff < 1 || diff > 2) return c;
+  end
+  return -1;
+endfunction
+
+// A 64-byte frame whose gate lookup comes in cycle lookup_at, or in the first
+// slot after it
+task automatic cls_frame_at_lookup(input logic [47:0] da, input int vid, input bit preemptable,
+                                   input longint lookup_at, output cls_frame_t frame);
+  byte unsigned data[$];
+  cls_slot_t slot;
+  longint first_data;
+  longint lookup;
+  cls_frame_bytes(da, vid, 0, -1, 64, data);
+  while (u_rx_source.busy()) @(posedge clk);
+  @(negedge clk);
+  first_data = longint'(cycle) + 4;
+  forever begin
+    slot = cls_plan_slot(first_data);
+    lookup = slot.taken[cls_header_word(data)] + 3 + omp_cls_ref_pkg::KeyToLookupCycles;
+    if (lookup >= lookup_at) break;
+    first_data += lookup_at - lookup;
+  end
+  cls_slot_send(slot, data, preemptable, 1'b0, frame);
+endtask
+
+// A frame of each listed gate looked up from the cycle in which the
+// specification lets it see the new time base after the step of cycle
+// step_at, which must pass or be discarded as given
+task automatic cls_after_step(input longint step_at, input int lengths[omp_cls_ref_pkg::NumGates],
+                              input int unsigned gates[$], input logic [47:0] addresses[$],
+                              input int vids[$], input bit pass[$], input string label);
+  cls_frame_t frames[$];
+  foreach (gates[i]) begin
+    cls_frame_t frame;
+    cls_frame_at_lookup(addresses[i], vids[i], i % 2 == 1,
+                        step_at + cls_hold_lookup(gates[i], lengths), frame);
+    frames.push_back(frame);
+  end
+  foreach (frames[i]) begin
+    longint lookup;
+    longint bound;
+    cls_wait_decided(frames[i]);
+    lookup = frames[i].key_cycle + omp_cls_ref_pkg::KeyToLookupCycles;
+    bound = cls_hold_lookup(gates[i], lengths);
+    if (longint'(frames[i].arrival_cycle) <= step_at || lookup < step_at + bound)
+      tb_fail($sformatf("%s: gate %0d frame arrives in cycle %0d, looked up in %0d, step in %0d",
+                        label, gates[i], frames[i].arrival_cycle, lookup, step_at));
+    if (frames[i].pass != pass[i])
+      tb_fail($sformatf("model: %s: gate %0d frame gives pass %0b, worked by hand %0b", label,
+                        gates[i], frames[i].pass, pass[i]));
+    $display("%s: gate %0d looked up %0d cycles after the step, bound %0d, pass %0b", label,
+             gates[i], lookup - step_at, bound, pass[i]);
+  end
+endtask
+
 localparam logic [47:0] ClsDaEdge = 48'h02_00_5E_44_55_66;
 localparam int ClsEdgeVid = 77;
 localparam int ClsEdgePcp = 6;
@@ -1853,6 +2004,170 @@ task automatic test_cls_cam_edge();
   cls_finish(handles, funcs);
 endtask
 
+// Lookups one cycle before, in the cycle of, and one cycle after an SG_CTRL
+// write, on both MACs. Each case restores its SG_CTRL value before the
+// write, and a frame sent well after the write shows whether a lookup set
+// CLOSED_INVALID_RX.
+localparam logic [47:0] ClsDaCtrl = 48'h02_00_5E_44_55_77;
+localparam int ClsCtrlVid = 78;
+localparam int ClsCtrlPcp = 1;
+localparam int unsigned ClsCtrlGate = 12;
+
+typedef struct {
+  string name;
+  bit list;
+  bit enabled_old;
+  cls_sg_state_t old_state;
+  bit cir_old;
+  bit enabled_new;
+  cls_sg_state_t new_state;
+  bit cir_new;
+} cls_ctrl_case_t;
+
+// The list of the GATE_ENABLED case, open with IPV 6 for every arrival
+task automatic cls_ctrl_start_list();
+  cls_sg_entry_t entries[$];
+  longint cct;
+  entries = '{cls_entry(1'b1, 50_000, 6)};
+  cls_gate_list(ClsCtrlGate, entries, 50_000, 0, 0, cct);
+  while (now_ns() < cct + 1000) @(posedge clk);
+endtask
+
+task automatic cls_ctrl_frame(input bit preemptable, output cls_frame_t frame);
+  byte unsigned data[$];
+  cls_frame_bytes(ClsDaCtrl, ClsCtrlVid, ClsCtrlPcp, -1, 64, data);
+  while (u_rx_source.busy()) @(posedge clk);
+  frame = preemptable ? cls_preemptable(data) : cls_express(data);
+endtask
+
+task automatic cls_wait_decided(input cls_frame_t frame);
+  int unsigned waited;
+  waited = 0;
+  while (!frame.decided && waited < 5000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (!frame.decided) tb_fail($sformatf("%s never decided", frame.label));
+endtask
+
+task automatic test_cls_sg_ctrl_edge();
+  int unsigned handles[$];
+  int unsigned funcs[$];
+  cls_ctrl_case_t cases[$];
+  cls_sg_state_t closed;
+  longint latency;
+  logic [31:0] status;
+  int unsigned rounds;
+  cls_setup(tx_speed_arg());
+  cls_cam(40, ClsDaCtrl, 1'b1, ClsCtrlVid);
+  cls_filter(40, 0, 1'b0, ClsCtrlGate);
+  handles = '{40};
+  closed = cls_state(1'b0, -1);
+  cases = '{
+      '{"closed to open", 0, 1, closed, 0, 1, cls_state(1'b1, 3), 0},
+      '{"open to closed", 0, 1, cls_state(1'b1, 3), 0, 1, closed, 0},
+      '{"IPV change", 0, 1, cls_state(1'b1, 2), 0, 1, cls_state(1'b1, 5), 0},
+      '{"IPV to none", 0, 1, cls_state(1'b1, 5), 0, 1, cls_state(1'b1, -1), 0},
+      '{"enabled, closed to open", 0, 0, closed, 0, 1, cls_state(1'b1, 1), 0},
+      '{"closed to open, flag enabled", 0, 1, closed, 0, 1, cls_state(1'b1, 4), 1},
+      '{"open to closed, flag enabled", 0, 1, cls_state(1'b1, -1), 0, 1, closed, 1},
+      '{"closed with the flag to open without", 0, 1, closed, 1, 1, cls_state(1'b1, 4), 0},
+      '{"GATE_ENABLED cleared with a list running", 1, 1, closed, 0, 0, closed, 0}
+  };
+  rounds = 0;
+
+  foreach (cases[i]) begin
+    cls_ctrl_case_t c;
+    c = cases[i];
+    for (int unsigned mac = 0; mac < 2; mac++) begin
+      for (int offset = -1; offset <= 1; offset++) begin
+        bit done;
+        done = 1'b0;
+        for (int tries = 0; tries < 8 && !done; tries++) begin
+          longint start;
+          longint lookup;
+          longint write_at;
+          int seen_offset;
+          bit new_view;
+          bit flag;
+          cls_sg_state_t seen;
+          cls_slot_t slot;
+          cls_frame_t frame;
+          cls_frame_t later;
+          byte unsigned data[$];
+
+          // The value before the write, with the flag cleared
+          @(negedge clk);
+          start = cycle;
+          cls_gate_ctrl(ClsCtrlGate, c.enabled_old, c.old_state, c.cir_old);
+          latency = cls_ctrl_done_cycle - start;
+          apb_write(omp_cls_ref_pkg::sg_addr(ClsCtrlGate, omp_cls_ref_pkg::SgStatus), 32'h100);
+          cls_ref.gates[ClsCtrlGate].cir = 1'b0;
+          if (c.list) cls_ctrl_start_list();
+          wait_cycles(50);
+
+          // A frame whose lookup lands offset cycles from the write's cycle
+          cls_frame_bytes(ClsDaCtrl, ClsCtrlVid, ClsCtrlPcp, -1, 64, data);
+          while (u_rx_source.busy()) @(posedge clk);
+          @(negedge clk);
+          slot = cls_plan_slot(longint'(cycle) + 40 + latency);
+          lookup = slot.taken[cls_header_word(data)] + 3 + omp_cls_ref_pkg::KeyToLookupCycles;
+          write_at = lookup - offset - latency;
+          fork
+            cls_slot_send(slot, data, mac == 1, 1'b0, frame);
+            begin
+              cls_wait_negedge(write_at);
+              cls_gate_ctrl(ClsCtrlGate, c.enabled_new, c.new_state, c.cir_new);
+            end
+          join
+          cls_wait_decided(frame);
+          seen_offset = int'(frame.key_cycle + omp_cls_ref_pkg::KeyToLookupCycles -
+                             cls_ctrl_done_cycle);
+
+          // Worked by hand: the lookup sees every field of one value
+          new_view = seen_offset >= 1;
+          if (new_view) seen = (c.list && c.enabled_new) ? cls_state(1'b1, 6) : c.new_state;
+          else seen = (c.list && c.enabled_old) ? cls_state(1'b1, 6) : c.old_state;
+          flag = !seen.open && (new_view ? c.cir_new : c.cir_old);
+          if (frame.pass != seen.open ||
+              (seen.open && frame.prio != (seen.ipv_valid ? seen.ipv : 3'(ClsCtrlPcp))))
+            tb_fail($sformatf("model: %s, lookup %0d cycle from the write, gives pass %0b prio %0d",
+                              c.name, seen_offset, frame.pass, frame.prio));
+          $display("sg_ctrl edge: %s, %s lookup in cycle %0d, written in cycle %0d (%0d): %s",
+                   c.name, mac ? "preemptable" : "express",
+                   frame.key_cycle + omp_cls_ref_pkg::KeyToLookupCycles, cls_ctrl_done_cycle,
+                   seen_offset, $sformatf("%s value, pass %0b", new_view ? "new" : "old",
+                                          seen.open));
+
+          // The flag, from a frame long after the write and from SG_STATUS
+          wait_cycles(100);
+          cls_ctrl_frame(mac == 1, later);
+          cls_wait_decided(later);
+          seen = (c.list && c.enabled_new) ? cls_state(1'b1, 6) : c.new_state;
+          if (later.pass != (seen.open && !flag))
+            tb_fail($sformatf("model: %s, frame after the write gives pass %0b, flag %0b", c.name,
+                              later.pass, flag));
+          flag = flag || (!seen.open && c.cir_new);
+          reg_read(omp_cls_ref_pkg::sg_addr(ClsCtrlGate, omp_cls_ref_pkg::SgStatus), status);
+          if (status[8] != flag)
+            tb_fail($sformatf("%s, lookup %0d cycle from the write: CLOSED_INVALID_RX %0b",
+                              c.name, seen_offset, status[8]));
+          if (cls_ref.gates[ClsCtrlGate].cir != flag)
+            tb_fail($sformatf("model: %s keeps CLOSED_INVALID_RX %0b, worked by hand %0b", c.name,
+                              cls_ref.gates[ClsCtrlGate].cir, flag));
+          done = seen_offset == offset;
+          rounds++;
+        end
+        if (!done)
+          tb_fail($sformatf("%s: no lookup placed %0d cycle from the write on MAC %0d", c.name,
+                            offset, mac));
+      end
+    end
+  end
+  $display("sg_ctrl edge: %0d rounds, write %0d cycles after its start", rounds, latency);
+  cls_finish(handles, funcs);
+endtask
+
 task automatic run_cls_test(input string name, output bit found);
   found = 1'b1;
   if (name.substr(0, 8) == "cls_ident") test_cls_ident();
@@ -1860,6 +2175,7 @@ task automatic run_cls_test(input string name, output bit found);
   else if (name.substr(0, 10) == "cls_max_sdu") test_cls_max_sdu();
   else if (name.substr(0, 12) == "cls_gate_edge") test_cls_gate_edge();
   else if (name.substr(0, 11) == "cls_cam_edge") test_cls_cam_edge();
+  else if (name.substr(0, 15) == "cls_sg_ctrl_edge") test_cls_sg_ctrl_edge();
   else if (name.substr(0, 19) == "cls_gate_change_only") test_cls_gate_change_only();
   else if (name.substr(0, 8) == "cls_gates") test_cls_gates();
   else if (name.substr(0, 17) == "cls_closed_invalid") test_cls_closed_invalid();
