@@ -287,7 +287,9 @@ Disabled and then every 2^(16 + ``PORT_CTRL.LOG_PDELAY_INTERVAL``) ticks. An exc
 takes the next sequenceId (65528 first after a reset on ``rst_n``, so that
 every run crosses the wrap after eight exchanges, then wrapping from 65535 to
 0), opens the Pdelay_Req slot and asks for a Pdelay_Req. Its egress time
-is t1.
+is t1. A Pdelay_Req still waiting at the frame builder when
+the next exchange starts is replaced by the new one, with the interval
+register's value at that start.
 
 A Pdelay_Resp record matches the open exchange if its sequenceId is the
 exchange's and its requestingPortIdentity is this port's (``CLOCK_ID`` and

@@ -106,6 +106,7 @@ module omp_ts_pdelay
   logic                   open_q;
   logic                   sent_q;
   logic            [15:0] seq_q;
+  logic            [ 7:0] log_q;
   logic                   t1_valid_q;
   logic                   resp_valid_q;
   logic                   follow_valid_q;
@@ -168,6 +169,7 @@ module omp_ts_pdelay
       open_q         <= 1'b0;
       sent_q         <= 1'b0;
       seq_q          <= PdelaySeqStart - 1'b1;
+      log_q          <= '0;
       t1_valid_q     <= 1'b0;
       resp_valid_q   <= 1'b0;
       follow_valid_q <= 1'b0;
@@ -185,6 +187,7 @@ module omp_ts_pdelay
       open_q         <= 1'b1;
       sent_q         <= 1'b0;
       seq_q          <= seq_q + 1'b1;
+      log_q          <= port_ctrl_i.log_pdelay_interval;
       t1_valid_q     <= 1'b0;
       resp_valid_q   <= 1'b0;
       follow_valid_q <= 1'b0;
@@ -232,7 +235,7 @@ module omp_ts_pdelay
     initiator_req_o.valid        = open_q && !sent_q;
     initiator_req_o.kind         = MsgPdelayReq;
     initiator_req_o.seq_id       = seq_q;
-    initiator_req_o.log_interval = port_ctrl_i.log_pdelay_interval;
+    initiator_req_o.log_interval = log_q;
   end
 
   assign req_slot_o.valid  = open_q && !t1_valid_q;
@@ -453,7 +456,13 @@ module omp_ts_pdelay
       delay_new_q <= delay_answer && !job_i.error;
       if (delay_answer && !job_i.error) begin
         delay_valid_q <= 1'b1;
-        delay_q <= delay_fits ? job_i.value[0][DelayWidth-1:0] : {1'b0, {(DelayWidth - 1) {1'b1}}};
+        if (delay_fits) begin
+          delay_q <= job_i.value[0][DelayWidth-1:0];
+        end else if (job_i.value[0][63]) begin
+          delay_q <= {1'b1, {(DelayWidth - 1) {1'b0}}};
+        end else begin
+          delay_q <= {1'b0, {(DelayWidth - 1) {1'b1}}};
+        end
       end
     end
   end
@@ -466,7 +475,7 @@ module omp_ts_pdelay
 
   always_comb begin
     as_capable_d = as_capable_q;
-    if (delay_new_q) begin
+    if (delay_new_q && !multiple_q) begin
       as_capable_d = !delay_high && lost_count_q <= 16'(ctrl_i.allowed_lost);
     end
     if (lost && lost_count_q + 1'b1 > 16'(ctrl_i.allowed_lost)) begin
@@ -502,7 +511,7 @@ module omp_ts_pdelay
     evt_o.lost              = lost;
     evt_o.multiple          = resp_again;
     evt_o.delay_high        = delay_new_q && delay_high;
-    evt_o.nrr_range         = ratio_answer && !ratio_ok;
+    evt_o.nrr_range         = ratio_answer && !ratio_ok && enable && !restart;
     evt_o.egress_timeout    = resp_egress_timeout || (lost && !t1_valid_q);
     evt_o.bad_correction    = bad_correction;
     evt_o.as_capable_change = as_capable_d != as_capable_q;
