@@ -325,6 +325,42 @@ An exchange that has not completed when the next one starts counts
 counts ``PD_EGRESS_TIMEOUT``). The count of consecutive lost exchanges is
 cleared by a complete exchange.
 
+Protocol model
+~~~~~~~~~~~~~~
+
+The peer delay exchange and the unit's jobs have protocol models
+(``make model``). The exchange model has an initiator, a responder and an
+optional second responder that answers at once, the frame builders, the
+taps, lossy links that keep their order, role changes on both sides and
+records addressed to another port or from the core's own clock, with a
+2-bit sequenceId. The job model runs the unit's job sequence against its
+place in the arithmetic unit, one rule a cycle. Both pass. The second
+responder's variant is cut down to links one frame deep, ``ALLOWED_LOST`` 0,
+no bad corrections, no role changes of the responders and no progress check,
+because the full model did not finish within five minutes. The models rest
+on these rules, which the unit follows:
+
+- A sequenceId is reused only after 65,536 exchanges, and matching assumes
+  that no frame, record or stamp of an exchange is still in flight by then
+  (about 1 s at the shortest interval).
+- A stamp is checked against its slot again when it returns. Without that, an
+  exchange takes the t1 of the previous Pdelay_Req if the next exchange starts
+  or the role changes within the eight cycles between that frame's ``/T/``
+  and its stamp.
+- The Pdelay_Resp_Follow_Up's sourcePortIdentity is checked. Without that, a
+  second responder's t3 is paired with the first responder's t2 and t4.
+- The correction range is judged after the match, so each record counts
+  exactly one of ``PD_NO_MATCH``, ``PD_BAD_CORRECTION`` and ``PD_MULTIPLE``. A
+  Pdelay_Resp_Follow_Up after its exchange completed, or a second one, counts
+  ``PD_NO_MATCH``. Records that arrive while the port is Disabled are not
+  counted by the peer delay unit.
+- A change of role or speed withdraws a request still waiting at the frame
+  builder, which is safe because the builder copies a request when it
+  acknowledges it.
+- A completion while jobs are out waits in one place, and a newer completion
+  replaces it. Because every interval is longer than the worst job wait, an
+  exchange's link delay job never runs on the next exchange's times.
+
 asCapable
 ~~~~~~~~~
 

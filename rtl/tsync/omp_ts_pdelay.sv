@@ -497,6 +497,18 @@ module omp_ts_pdelay
     end
   end
 
+  // The responder's time-out and a lost exchange both come on a tick, so the
+  // responder's is counted a cycle later to keep the two apart
+  logic resp_timeout_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resp_timeout_q <= 1'b0;
+    end else begin
+      resp_timeout_q <= resp_egress_timeout;
+    end
+  end
+
   // Results and events
   assign info_o.as_capable      = as_capable_q;
   assign info_o.nrr_valid       = nrr_valid_q;
@@ -512,7 +524,7 @@ module omp_ts_pdelay
     evt_o.multiple          = resp_again;
     evt_o.delay_high        = delay_new_q && delay_high;
     evt_o.nrr_range         = ratio_answer && !ratio_ok && enable && !restart;
-    evt_o.egress_timeout    = resp_egress_timeout || (lost && !t1_valid_q);
+    evt_o.egress_timeout    = resp_timeout_q || (lost && !t1_valid_q);
     evt_o.bad_correction    = bad_correction;
     evt_o.as_capable_change = as_capable_d != as_capable_q;
     evt_o.exchange_done     = complete;

@@ -237,7 +237,8 @@ package omp_ts_pkg;
     logic unmatched;
   } omp_ts_tx_evt_t;
 
-  // Message request to a port's frame builder, held until ack. The builder
+  // Message request to a port's frame builder, held until ack or withdrawn
+  // by a change of the port's role or speed. The builder
   // adds the addresses, domain, clock identity and port number, the
   // requester everything else, logMessageInterval included.
   localparam int unsigned NumMsgSrc = 3;
