@@ -17,6 +17,15 @@ VARIANTS = [
     ("frer.m", "history2", {"HistLen": "2"}, ["--threads", "2"]),
     ("frer.m", "history4", {"HistLen": "4"}, ["--threads", "2"]),
     ("frer.m", "history4_mod16", {"SeqMod": "16", "HistLen": "4"}, ["--threads", "2"]),
+    ("ts_pdelay.m", "one_responder", {}),
+    ("ts_pdelay.m", "two_responders", {"NumResp": "2", "LinkDepth": "1", "AllowedLost": "0",
+                                       "BadCorr": "false", "RespRoles": "false",
+                                       "Progress": "false"}),
+    ("ts_pdelay_job.m", "service1", {}),
+    ("ts_pdelay_job.m", "service3", {"MinService": "3"}),
+    ("ts_sync.m", "full", {}, ["--threads", "2"]),
+    ("ts_sync.m", "timeout2", {"FuTimeout": "2"}, ["--threads", "2"]),
+    ("ts_sync.m", "one_source", {"TwoSources": "false"}, ["--threads", "2"]),
 ]
 
 
