@@ -613,7 +613,7 @@ Port counters
    * - 19
      - 0xCC
      - ``PD_NRR_RANGE``
-     - neighborRateRatios more than 200 ppm from 1
+     - neighborRateRatios more than 2^-12 (244 ppm) from 1
    * - 20
      - 0xD0
      - ``PD_EGRESS_TIMEOUT``

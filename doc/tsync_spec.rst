@@ -40,7 +40,7 @@ Numbers
      - -16 to 3
      - log2 seconds of the Pdelay_Req and Sync intervals
    * - neighborRateRatio bound
-     - 200 ppm
+     - 2^-12 (244 ppm)
      - a measured ratio further from 1 is not used
    * - Local increment at reset
      - 0x1_E041_8937 (1.876 ns in 2^-32 ns)
@@ -312,8 +312,11 @@ When t1 to t4 are known the exchange is complete. Its (t3, t4) pair goes into
 the rate ratio window. Once the window holds at least two pairs,
 neighborRateRatio is computed from the newest and the oldest of the last
 ``PD_CTRL.WINDOW`` pairs as (t3new - t3old) / (t4new - t4old). A ratio more
-than 200 ppm from 1 counts ``PD_NRR_RANGE`` and is not used, and the previous
-one stays. Then
+than 2^-12 (244 ppm) from 1 counts ``PD_NRR_RANGE`` and is not used, and the previous
+one stays. The bound is wider than the 200 ppm that two oscillators within
+100 ppm of nominal suggest, because two oscillators at +100 and -100 ppm are
+already 200.02 ppm apart (1.0001 / 0.9999), and a bound of exactly 200 ppm
+would refuse exactly the links the core is meant for. Then
 
   meanLinkDelay = ((t4 - t1) × neighborRateRatio - (t3 - t2)) / 2
 

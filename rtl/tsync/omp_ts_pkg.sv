@@ -419,7 +419,9 @@ package omp_ts_pkg;
   localparam int LogIntervalMin = -16;
   localparam int LogIntervalMax = 3;
 
-  // neighborRateRatio bound: 200 ppm in 2^-41
-  localparam logic [31:0] NrrBound = 32'd439_804_651;
+  // neighborRateRatio bound, 2^-12 (244 ppm) in 2^-41. Two oscillators at
+  // +100 and -100 ppm are already 200.02 ppm apart, so a bound of exactly
+  // 200 ppm would refuse the very links it is meant for.
+  localparam logic [31:0] NrrBound = 32'd536_870_912;
 
 endpackage
