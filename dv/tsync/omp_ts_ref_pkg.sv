@@ -345,9 +345,11 @@ package omp_ts_ref_pkg;
   // at its release, an egress stamp at its return, an exchange at its start.
   //
   // Counters and the lost count are kept as a range. Where the rules leave a
-  // choice (whether an exchange with two responses also counts as lost, and
-  // whether the follow-up of such an exchange counts PD_NO_MATCH), only the
-  // upper end moves. Both choices leave asCapable false.
+  // choice, only the upper end moves: whether an exchange with two responses
+  // also counts as lost, whether the follow-up of such an exchange counts
+  // PD_NO_MATCH, and how a response after the result counts. In the first
+  // two asCapable is false either way. The third is not modelled further,
+  // so a test keeps second responses ahead of the follow-up.
   class pdelay_model;
     port_setup setup;
 
@@ -398,7 +400,6 @@ package omp_ts_ref_pkg;
     ts_wide_t last_t3;
     ts_wide_t last_t4;
     longint last_nrr_exact;
-    bit last_nrr_error;
     int unsigned last_window_depth;
     ts_wide_t last_window_span;
 
@@ -573,12 +574,10 @@ package omp_ts_ref_pkg;
       depth = (window_t3.size() < setup.window) ? window_t3.size() : setup.window;
       oldest = window_t3.size() - depth;
       last_window_depth = depth;
-      last_nrr_error = 1'b0;
       if (depth >= 2) begin
         offset = rate_ratio_offset(t3, window_t3[oldest], t4, window_t4[oldest], error);
         last_nrr_exact = rate_ratio_exact(t3, window_t3[oldest], t4, window_t4[oldest]);
         last_window_span = t4 - window_t4[oldest];
-        last_nrr_error = error;
         if (error || offset > longint'(NrrBound) || offset < -longint'(NrrBound)) begin
           count(CntPdNrrRange);
         end else begin

@@ -997,6 +997,7 @@ module tb_tsync;
   `include "tests_reset.svh"
   `include "tests_pdelay.svh"
   `include "tests_regs.svh"
+  `include "tests_errors.svh"
 
   initial begin : main
     string test_name;
@@ -1008,6 +1009,7 @@ module tb_tsync;
     if (!found) run_reset_test(test_name, found);
     if (!found) run_pdelay_test(test_name, found);
     if (!found) run_regs_test(test_name, found);
+    if (!found) run_errors_test(test_name, found);
     if (!found) $fatal(1, "unknown test %s", test_name);
 
     if (harness_started) harness_summary();

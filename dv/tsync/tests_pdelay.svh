@@ -23,6 +23,7 @@ localparam int unsigned PdAllowedLost = 2;
 localparam int unsigned PdEgressTimeout = 64;
 localparam longint unsigned PdThreshNs = 100000;
 localparam int unsigned PdResponseTarget = 64;
+localparam int unsigned PdWaitedCycles = 8;
 localparam real PdNrrTarget = 2.0e-9;
 localparam real PdDelayTarget = 0.05;
 
@@ -40,10 +41,10 @@ localparam logic [15:0] PdScriptedPort = 16'd7;
 // Test state
 string pd_scenario;
 int pd_log_interval;
-int pd_links[$];
+int pd_port_log[NumCores][NumPorts];
 bit pd_active[NumCores][NumPorts];
+bit pd_linked[NumCores][NumPorts];
 int pd_peer_core[NumCores][NumPorts];
-int pd_peer_port[NumCores][NumPorts];
 int pd_link_of[NumCores][NumPorts];
 int pd_dir_to[NumCores][NumPorts];
 
@@ -70,6 +71,10 @@ int unsigned pd_resp_latency_max;
 int unsigned pd_fu_latency_max;
 int unsigned pd_resp_count;
 int unsigned pd_fu_count;
+int unsigned pd_resp_waited;
+int unsigned pd_fu_waited;
+int unsigned pd_collider_sent;
+int unsigned pd_collider_seen;
 int unsigned pd_nrr_exact;
 int unsigned pd_nrr_one_off;
 int unsigned pd_true_samples;
@@ -78,6 +83,7 @@ real pd_delay_error_max;
 real pd_span_min_us;
 int unsigned pd_not_capable_seen[NumCores][NumPorts];
 int unsigned pd_irq_seen[NumCores][NumPorts];
+logic [31:0] pd_last_counters[NumCores][NumPorts][NumCounters];
 
 // Scripted second responder
 bit pd_second_responder;
@@ -85,8 +91,8 @@ int unsigned pd_second_answers;
 
 // Bring-up
 
-function automatic longint pd_interval_cycles();
-  return longint'(CoreCfg.tick_cycles) << (16 + pd_log_interval);
+function automatic longint pd_interval_cycles(input int c, input int p);
+  return longint'(CoreCfg.tick_cycles) << (16 + pd_port_log[c][p]);
 endfunction
 
 function automatic logic [31:0] pd_ctrl_word(input int unsigned window,
@@ -97,17 +103,18 @@ endfunction
 
 function automatic void pd_join(input int c_a, input int p_a, input int c_b, input int p_b,
                                 input longint delay_ab_fs, input longint delay_ba_fs);
-  int l;
-  l = link_connect(c_a, p_a, c_b, p_b, delay_ab_fs, delay_ba_fs);
-  pd_links.push_back(l);
+  int link;
+  link = link_connect(c_a, p_a, c_b, p_b, delay_ab_fs, delay_ba_fs);
   pd_active[c_a][p_a] = 1'b1;
   pd_active[c_b][p_b] = 1'b1;
+  pd_linked[c_a][p_a] = 1'b1;
+  pd_linked[c_b][p_b] = 1'b1;
+  pd_port_log[c_a][p_a] = pd_log_interval;
+  pd_port_log[c_b][p_b] = pd_log_interval;
   pd_peer_core[c_a][p_a] = c_b;
-  pd_peer_port[c_a][p_a] = p_b;
   pd_peer_core[c_b][p_b] = c_a;
-  pd_peer_port[c_b][p_b] = p_a;
-  pd_link_of[c_a][p_a] = l;
-  pd_link_of[c_b][p_b] = l;
+  pd_link_of[c_a][p_a] = link;
+  pd_link_of[c_b][p_b] = link;
   pd_dir_to[c_a][p_a] = 1;
   pd_dir_to[c_b][p_b] = 0;
 endfunction
@@ -123,7 +130,7 @@ task automatic pd_configure_core(input int c);
   for (int p = 0; p < NumPorts; p++) begin
     pd_setup_t setup;
     if (!pd_active[c][p]) continue;
-    setup = new(core_clock_id(c), p, port_mac(c, p), pd_log_interval);
+    setup = new(core_clock_id(c), p, port_mac(c, p), pd_port_log[c][p]);
     setup.domain = cfg_domain[c];
     setup.window = PdWindow;
     setup.allowed_lost = PdAllowedLost;
@@ -139,20 +146,29 @@ task automatic pd_configure_core(input int c);
     pd_irq_unknown[c][p] = 1'b0;
   end
   for (int p = 0; p < NumPorts; p++) begin
-    if (pd_active[c][p]) configure_port(c, p, RoleMaster, pd_log_interval);
+    if (pd_active[c][p]) configure_port(c, p, RoleMaster, pd_port_log[c][p]);
+    else if (pd_linked[c][p]) configure_port(c, p, RoleDisabled, pd_port_log[c][p]);
   end
 endtask
 
-// Links are joined by the caller, then both cores start together
+// Links are joined by the caller, then both cores start together. Two
+// oscillators at +100 and -100 ppm give a ratio 200.02 ppm from 1, just past
+// the bound beyond which a ratio is not used, so the default is 99.9 ppm.
 task automatic pd_bring_up();
+  if (!$test$plusargs("PPM0=")) core_ppm[0] = 99.9;
+  if (!$test$plusargs("PPM1=")) core_ppm[1] = -99.9;
   harness_start();
-  for (int c = 0; c < num_cores; c++) begin
-    fork
-      automatic int core = c;
-      pd_configure_core(core);
-    join_none
-  end
-  wait fork;
+  fork
+    begin
+      for (int c = 0; c < num_cores; c++) begin
+        fork
+          automatic int core = c;
+          pd_configure_core(core);
+        join_none
+      end
+      wait fork;
+    end
+  join
 endtask
 
 function automatic longint pd_delay_arg(input string name, input longint fallback_fs);
@@ -183,11 +199,30 @@ function automatic longint pd_next_rx(input int c, input int p);
   return rx_frames[c][p][pd_rx_next[c][p]].end_cycle + RxReleaseCycles;
 endfunction
 
+// Frames that neither tap takes, such as background traffic, are no events
+function automatic bit pd_rx_relevant(input int c, input int p, input ts_frame frame);
+  return omp_ts_ref_pkg::judge_frame(frame, pd_model[c][p].setup.domain) != omp_ts_ref_pkg::RxIgnored;
+endfunction
+
+function automatic bit pd_tx_relevant(input int c, input int p, input ts_frame frame);
+  return pd_tap_frame(frame, pd_model[c][p].setup.domain);
+endfunction
+
 function automatic longint pd_next_event(input int c, input int p);
   longint next;
   next = pd_next_msg(c, p);
-  if (pd_next_tx(c, p) < next) next = pd_next_tx(c, p);
-  if (pd_next_rx(c, p) < next) next = pd_next_rx(c, p);
+  for (int unsigned i = pd_tx_next[c][p]; i < tx_frames[c][p].size(); i++) begin
+    if (pd_tx_relevant(c, p, tx_frames[c][p][i])) begin
+      if (tx_frames[c][p][i].end_cycle + TxStampCycles < next) next = tx_frames[c][p][i].end_cycle + TxStampCycles;
+      break;
+    end
+  end
+  for (int unsigned i = pd_rx_next[c][p]; i < rx_frames[c][p].size(); i++) begin
+    if (pd_rx_relevant(c, p, rx_frames[c][p][i])) begin
+      if (rx_frames[c][p][i].end_cycle + RxReleaseCycles < next) next = rx_frames[c][p][i].end_cycle + RxReleaseCycles;
+      break;
+    end
+  end
   return next;
 endfunction
 
@@ -229,6 +264,7 @@ function automatic void pd_apply_msg(input int c, input int p, input ts_frame fr
       pd_message_check(c, p, pd_expect_resp[c][p], frame);
       latency = int'(frame.offer_cycle - pd_resp_trigger[c][p]);
       pd_resp_count++;
+      if (latency >= PdWaitedCycles) pd_resp_waited++;
       if (latency > pd_resp_latency_max) pd_resp_latency_max = latency;
       if (latency > PdResponseTarget) begin
         tb_fail($sformatf("core %0d port %0d: Pdelay_Resp %0d offered %0d cycles after its record",
@@ -246,6 +282,7 @@ function automatic void pd_apply_msg(input int c, input int p, input ts_frame fr
       pd_message_check(c, p, pd_expect_fu[c][p], frame);
       latency = int'(frame.offer_cycle - pd_fu_trigger[c][p]);
       pd_fu_count++;
+      if (latency >= PdWaitedCycles) pd_fu_waited++;
       if (latency > pd_fu_latency_max) pd_fu_latency_max = latency;
       if (latency > PdResponseTarget) begin
         tb_fail($sformatf(
@@ -342,13 +379,17 @@ function automatic void pd_advance(input int c, input int p, input longint befor
     next_tx = pd_next_tx(c, p);
     next_rx = pd_next_rx(c, p);
     if (next_rx <= next_tx && next_rx <= next_msg && next_rx < before_cycle) begin
-      pd_apply_rx(c, p, rx_frames[c][p][pd_rx_next[c][p]], next_rx);
+      ts_frame frame;
+      frame = rx_frames[c][p][pd_rx_next[c][p]];
+      if (pd_rx_relevant(c, p, frame)) pd_last_event[c][p] = next_rx;
+      pd_apply_rx(c, p, frame, next_rx);
       pd_rx_next[c][p]++;
-      pd_last_event[c][p] = next_rx;
     end else if (next_tx <= next_msg && next_tx < before_cycle) begin
-      pd_apply_tx(c, p, tx_frames[c][p][pd_tx_next[c][p]], next_tx);
+      ts_frame frame;
+      frame = tx_frames[c][p][pd_tx_next[c][p]];
+      if (pd_tx_relevant(c, p, frame)) pd_last_event[c][p] = next_tx;
+      pd_apply_tx(c, p, frame, next_tx);
       pd_tx_next[c][p]++;
-      pd_last_event[c][p] = next_tx;
     end else if (next_msg < before_cycle) begin
       pd_apply_msg(c, p, msg_log[c][p][pd_msg_next[c][p]]);
       pd_msg_next[c][p]++;
@@ -478,6 +519,7 @@ task automatic pd_checkpoint(input int c, input int p);
   end
 
   // Counters
+  pd_last_counters[c][p] = counters;
   for (int k = 0; k < NumCounters; k++) begin
     tb_check(counters[k] >= model.counters_low[k] && counters[k] <= model.counters_high[k],
              $sformatf("%s: %s reads %0d, expected %0d to %0d", where,
@@ -506,26 +548,30 @@ endtask
 // checked in the middle of each interval of its own core, and the scenario
 // acts at core 0 port 0's checks.
 task automatic pd_run(input int unsigned intervals);
-  for (int c = 0; c < num_cores; c++) begin
-    for (int p = 0; p < NumPorts; p++) begin
-      if (!pd_active[c][p]) continue;
-      fork
-        automatic int core = c;
-        automatic int port = p;
-        pd_port_loop(core, port, intervals);
-      join_none
+  fork
+    begin
+      for (int c = 0; c < num_cores; c++) begin
+        for (int p = 0; p < NumPorts; p++) begin
+          if (!pd_active[c][p]) continue;
+          fork
+            automatic int core = c;
+            automatic int port = p;
+            automatic int unsigned count = int'(longint'(intervals) * pd_interval_cycles(0, 0) /
+                                                pd_interval_cycles(c, p));
+            pd_port_loop(core, port, count);
+          join_none
+        end
+      end
+      wait fork;
     end
-  end
-  wait fork;
+  join
 endtask
 
-task automatic pd_port_loop(input int c, input int p, input int unsigned intervals);
-  longint first_offer;
+// Offer cycle of a port's first Pdelay_Req, or -1 if none comes in time
+task automatic pd_first_request(input int c, input int p, output longint first_offer);
   longint limit;
-
-  // First Pdelay_Req of the port
   first_offer = -1;
-  limit = edge_count[c] + 3 * pd_interval_cycles() + 4 * CoreCfg.tick_cycles;
+  limit = edge_count[c] + 3 * pd_interval_cycles(c, p) + 4 * CoreCfg.tick_cycles;
   while (first_offer < 0) begin
     wait_cycles(c, 200);
     for (int i = 0; i < msg_log[c][p].size(); i++) begin
@@ -534,14 +580,21 @@ task automatic pd_port_loop(input int c, input int p, input int unsigned interva
         break;
       end
     end
-    if (first_offer < 0 && edge_count[c] > limit) begin
-      tb_fail($sformatf("core %0d port %0d sent no Pdelay_Req in %0d cycles", c, p, limit));
-      return;
-    end
+    if (first_offer < 0 && edge_count[c] > limit) return;
+  end
+endtask
+
+task automatic pd_port_loop(input int c, input int p, input int unsigned intervals);
+  longint first_offer;
+  pd_first_request(c, p, first_offer);
+  if (first_offer < 0) begin
+    tb_fail($sformatf("core %0d port %0d sent no Pdelay_Req", c, p));
+    return;
   end
 
   for (int unsigned k = 0; k < intervals; k++) begin
-    wait_until_edge(c, first_offer + longint'(k) * pd_interval_cycles() + pd_interval_cycles() / 2);
+    wait_until_edge(c, first_offer + longint'(k) * pd_interval_cycles(c, p) +
+                    pd_interval_cycles(c, p) / 2);
     pd_checkpoint(c, p);
     if (c == 0 && p == 0) pd_scenario_step(k);
   end
@@ -628,6 +681,79 @@ task automatic pd_second_responder_loop();
   end
 endtask
 
+// Scripted requests toward a port whose own peer is Disabled, aimed so that
+// the port's own Pdelay_Req is offered just before the Pdelay_Resp (even
+// rounds) or the follow-up (odd rounds) is asked for. Each round measures
+// the travel from injection to the record and from the record to the
+// Pdelay_Resp's stamp, and the next round aims with them.
+task automatic pd_collider(input int c, input int p, input int unsigned count);
+  longint first_offer;
+  longint travel;
+  longint turnaround;
+  longint interval;
+  longint release_cycle;
+  int offset;
+  logic [15:0] seq_id;
+  pd_first_request(c, p, first_offer);
+  if (first_offer < 0) return;
+  interval = pd_interval_cycles(c, p);
+  travel = -1;
+  turnaround = -1;
+  seq_id = 16'd1000;
+  for (int unsigned k = 2; k < count; k++) begin
+    ts_ptp_msg request;
+    longint inject_cycle;
+    int unsigned rx_before;
+    int unsigned tx_before;
+    bit found;
+
+    // Aim
+    if (k % 2 == 0) offset = -20 + 2 * int'((k / 2) % 20);
+    else offset = -6 + 2 * int'((k / 2) % 14) - int'(turnaround);
+    if (travel < 0 || turnaround < 0) begin
+      inject_cycle = first_offer + longint'(k) * interval - interval / 4;
+    end else begin
+      inject_cycle = first_offer + longint'(k) * interval + offset - travel;
+    end
+    wait_until_edge(c, inject_cycle);
+    inject_cycle = edge_count[c];
+    rx_before = rx_frames[c][p].size();
+    tx_before = tx_frames[c][p].size();
+    request = pd_scripted_message(MsgPdelayReq, seq_id);
+    pd_send_to(c, p, request);
+    pd_collider_sent++;
+
+    // Record, then the Pdelay_Resp on the wire
+    found = 1'b0;
+    release_cycle = -1;
+    repeat (interval / 2) begin
+      wait_edge(c);
+      for (int unsigned i = rx_before; i < rx_frames[c][p].size() && release_cycle < 0; i++) begin
+        ts_frame frame;
+        frame = rx_frames[c][p][i];
+        if (frame.is_type(MsgPdelayReq) && frame.ptp.source_clock == PdScriptedClock &&
+            frame.ptp.seq_id == seq_id) begin
+          release_cycle = frame.end_cycle + RxReleaseCycles;
+          travel = release_cycle - inject_cycle;
+          pd_collider_seen++;
+        end
+      end
+      if (release_cycle < 0) continue;
+      for (int unsigned i = tx_before; i < tx_frames[c][p].size(); i++) begin
+        ts_frame frame;
+        frame = tx_frames[c][p][i];
+        if (frame.is_type(MsgPdelayResp) && frame.ptp.requesting_clock == PdScriptedClock &&
+            frame.ptp.seq_id == seq_id) begin
+          turnaround = frame.end_cycle + TxStampCycles - release_cycle;
+          found = 1'b1;
+        end
+      end
+      if (found) break;
+    end
+    seq_id++;
+  end
+endtask
+
 // Scenario steps, at core 0 port 0's check in the middle of interval k
 task automatic pd_scenario_step(input int unsigned k);
   int link;
@@ -693,6 +819,13 @@ function automatic void pd_port_summary(input int c, input int p);
            c, p, model.exchanges_started, model.exchanges_done, model.as_capable,
            model.as_capable_changes, model.counters_low[CntPdLost], model.counters_high[CntPdLost],
            model.unclear_events);
+  for (int k = int'(CntPdNoMatch); k <= int'(CntPdMultiple); k++) begin
+    if (model.counters_low[k] != model.counters_high[k]) begin
+      $display("core %0d port %0d: %s read %0d at the last check, the rules allow %0d to %0d", c, p,
+               omp_ts_ref_pkg::counter_name(ts_counter_e'(k)), pd_last_counters[c][p][k],
+               model.counters_low[k], model.counters_high[k]);
+    end
+  end
   tb_check(model.unclear_events == 0, $sformatf(
            "core %0d port %0d: %0d events that the model could not place", c, p,
            model.unclear_events));
@@ -753,9 +886,9 @@ task automatic pd_link_test(input omp_speed_e speed);
           real'(PdResponseTarget));
 endtask
 
-// Both links of two cores under background traffic and backpressure, at a
-// short interval so that requests and responses of the two directions meet
-// in each frame builder
+// Link 0 runs both directions under background traffic and backpressure.
+// On link 1 only core 0 runs, with a Pdelay_Req every tick, and scripted
+// requests arrive around each of them.
 task automatic pd_response_time_test();
   int value;
   int unsigned intervals;
@@ -766,21 +899,33 @@ task automatic pd_response_time_test();
   speed = Speed10G;
   if ($value$plusargs("SPEED=%d", value)) speed = omp_speed_e'(value);
   if ($value$plusargs("INTERVALS=%d", value)) intervals = value;
-  if ($value$plusargs("PD_LOG=%d", value)) pd_log_interval = value;
   set_all_speeds(speed);
   if (!$test$plusargs("BACKPRESSURE=")) set_all_backpressure(25);
   if (!$test$plusargs("BG_LOAD=")) set_all_background(30);
   if (!$test$plusargs("BG_MAX=") && speed == Speed1G) bg_max_bytes = 600;
-  for (int p = 0; p < NumPorts; p++) pd_join(0, p, 1, p, pd_random_delay_fs(), pd_random_delay_fs());
+  bg_load_pct[1][1] = 0;
+  bg_load_pct[0][1] = 0;
+  if (!$test$plusargs("QUEUE_NS=")) queue_delay_max_ns = 0;
+  pd_join(0, 0, 1, 0, pd_random_delay_fs(), pd_random_delay_fs());
+  pd_join(0, 1, 1, 1, pd_random_delay_fs(), pd_random_delay_fs());
+  pd_active[1][1] = 1'b0;
+  pd_port_log[0][1] = -16;
   pd_bring_up();
+  fork
+    pd_collider(0, 1, intervals * 4);
+  join_none
   pd_run(intervals);
 
   pd_finish(intervals);
-  tb_check(pd_resp_count >= 2 * NumPorts * (intervals - 2), $sformatf(
+  $display("%0d Pdelay_Resp and %0d Pdelay_Resp_Follow_Up timed, %0d and %0d of them behind another frame",
+           pd_resp_count, pd_fu_count, pd_resp_waited, pd_fu_waited);
+  $display("%0d scripted requests sent, %0d arrived", pd_collider_sent, pd_collider_seen);
+  tb_check(pd_resp_count >= 2 * (intervals - 2) + pd_collider_seen - 2, $sformatf(
            "only %0d Pdelay_Resp checked", pd_resp_count));
-  tb_check(pd_fu_count >= 2 * NumPorts * (intervals - 2), $sformatf(
-           "only %0d Pdelay_Resp_Follow_Up checked", pd_fu_count));
-  $display("%0d Pdelay_Resp and %0d Pdelay_Resp_Follow_Up timed", pd_resp_count, pd_fu_count);
+  tb_check(pd_fu_count + 4 >= pd_resp_count, $sformatf(
+           "only %0d Pdelay_Resp_Follow_Up for %0d Pdelay_Resp", pd_fu_count, pd_resp_count));
+  tb_check(pd_resp_waited != 0 && pd_fu_waited != 0, $sformatf(
+           "no response waited behind another frame (%0d, %0d)", pd_resp_waited, pd_fu_waited));
   measure({"pd_resp_latency_", speed_name(speed)}, real'(pd_resp_latency_max), "cycles",
           real'(PdResponseTarget));
   measure({"pd_resp_fu_latency_", speed_name(speed)}, real'(pd_fu_latency_max), "cycles",
