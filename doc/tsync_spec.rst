@@ -306,7 +306,9 @@ Pdelay_Resp to one request counts ``PD_MULTIPLE`` and clears asCapable.
 Responses are matched against the last exchange until the next one starts,
 so a second response that comes after the exchange completed is counted as
 well. If it comes before, the exchange gives no result and is not counted as
-lost.
+lost. The second responder's Pdelay_Resp_Follow_Up then counts
+``PD_NO_MATCH``, because it comes from another port than the Pdelay_Resp the
+exchange took.
 
 When t1 to t4 are known the exchange is complete. Its (t3, t4) pair goes into
 the rate ratio window. Once the window holds at least two pairs,
