@@ -36,8 +36,9 @@ lint: | $(BUILD)
 	@if grep -q "warning:" $(BUILD)/lint_slang_tsync.txt; then cat $(BUILD)/lint_slang_tsync.txt; exit 1; fi
 	@echo "lint clean"
 
-# Self-checking tests: unit testbenches, then the top-level suite
-test: unit top
+# Self-checking tests: unit testbenches, then the top-level suites of the
+# port and of the time synchronization core
+test: unit top ts-top
 
 # Unit tests: dv/unit/NAME/files.f, top tb_NAME, seeds in dv/unit/NAME/seeds.
 # A unit of another block names the make variable of its design file list in

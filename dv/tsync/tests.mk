@@ -39,7 +39,7 @@ ts-run-%:
 	plusargs=$$(echo "$$line" | awk '{for (i = 3; i <= NF; i++) printf "%s ", $$i}'); \
 	status=FAIL; \
 	start=$$(date +%s.%N); \
-	timeout $(TS_TIMEOUT) $(call ts_sim_cmd,rtl/omp_tsync.f dv/tsync/tb_files.f,tb_tsync,$$seed,+TEST=$* $$plusargs) > $$dir/sim.log 2>&1; \
+	timeout $(TS_TIMEOUT) $(call ts_sim_cmd,$(TS_RTL_F) dv/tsync/tb_files.f,tb_tsync,$$seed,+TEST=$* $$plusargs) > $$dir/sim.log 2>&1; \
 	rc=$$?; \
 	end=$$(date +%s.%N); \
 	awk -v s=$$start -v e=$$end 'BEGIN {printf "%.1f\n", e - s}' > $$dir/time.txt; \
