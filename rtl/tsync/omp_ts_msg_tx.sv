@@ -33,7 +33,6 @@ module omp_ts_msg_tx
   localparam int unsigned MaxWords = (EthHeaderBytes + LenFollowUp + WordBytes - 1) / WordBytes;
   localparam int unsigned IndexWidth = $clog2(MaxWords);
   localparam int unsigned BytesWidth = 3;
-  localparam int unsigned SrcWidth = $clog2(NumMsgSrc);
   localparam logic [15:0] PortNumber = 16'(PortIndex + 1);
 
   // Follow_Up information TLV header
@@ -158,20 +157,21 @@ module omp_ts_msg_tx
   endfunction
 
   // Request selection, only between frames
-  logic                valid_q;
-  logic                take;
-  logic [SrcWidth-1:0] source;
+  logic            valid_q;
+  logic            take;
+  omp_ts_msg_req_t chosen;
 
   always_comb begin
     ack_o  = '0;
-    source = '0;
+    chosen = '0;
     if (!valid_q) begin
       for (int s = NumMsgSrc - 1; s >= 0; s--) begin
         if (req_i[s].valid) begin
-          source = SrcWidth'(s);
+          ack_o    = '0;
+          ack_o[s] = 1'b1;
+          chosen   = req_i[s];
         end
       end
-      ack_o[source] = req_i[source].valid;
     end
   end
 
@@ -215,11 +215,11 @@ module omp_ts_msg_tx
 
   always_ff @(posedge clk_i) begin
     if (take) begin
-      msg_q   <= req_i[source];
+      msg_q   <= chosen;
       data_q  <= wire_order(PtpDestMac[47:16]);
       bytes_q <= BytesWidth'(WordBytes);
       tc_q    <= ctrl_i.ptp_tc;
-      len_q   <= frame_length(req_i[source].kind);
+      len_q   <= frame_length(chosen.kind);
     end else if (advance && !last_q) begin
       data_q <= wire_order(
           frame_word(index_q, msg_q, port_ctrl_i.mac, ctrl_i.domain, ctrl_i.clock_id)
@@ -287,7 +287,7 @@ module omp_ts_msg_tx
       msg_o.valid && msg_i.ready && msg_o.last |=> !msg_o.valid);
   kind_supported_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      take |-> req_i[source].kind inside {MsgSync, MsgFollowUp, MsgPdelayReq, MsgPdelayResp,
+      take |-> chosen.kind inside {MsgSync, MsgFollowUp, MsgPdelayReq, MsgPdelayResp,
                                          MsgPdelayRespFollowUp});
 
   for (genvar s = 0; s < NumMsgSrc; s++) begin : g_ack_check
