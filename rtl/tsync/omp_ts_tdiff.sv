@@ -4,8 +4,8 @@
 // the seconds difference is scaled by 10^9 through two constant tables, one
 // per nibble. The table entries end in 9 and 13 zero bits, so the two adds
 // that follow are short. A new pair is accepted every cycle and its
-// difference leaves three cycles later. Seconds that differ by more than 127
-// set the error flag.
+// difference leaves three cycles later, announced one cycle ahead. Seconds
+// that differ by more than 127 set the error flag.
 module omp_ts_tdiff
   import omp_pkg::*;
   import omp_ts_pkg::*;
@@ -18,8 +18,8 @@ module omp_ts_tdiff
     input  logic             [TagWidth-1:0] tag_i,
     input  omp_ts_stamp_t                   minuend_i,
     input  omp_ts_stamp_t                   subtrahend_i,
-    output logic                            busy_o,
-    output logic                            idle_next_o,
+    output logic                            valid_next_o,
+    output logic             [TagWidth-1:0] tag_next_o,
     output logic                            valid_o,
     output logic             [TagWidth-1:0] tag_o,
     output omp_ts_interval_t                diff_o,
@@ -152,15 +152,15 @@ module omp_ts_tdiff
   logic signed [CoarseWidth-1:0] coarse;
   logic        [  DiffWidth-1:0] diff;
 
-  assign coarse      = coarse3_q + high_ns3_q;
-  assign diff        = {coarse, frac3_q};
+  assign coarse       = coarse3_q + high_ns3_q;
+  assign diff         = {coarse, frac3_q};
 
-  assign valid_o     = valid3_q;
-  assign tag_o       = tag3_q;
-  assign diff_o      = {{(IntervalWidth - DiffWidth) {diff[DiffWidth-1]}}, diff};
-  assign error_o     = !in_range3_q;
-  assign busy_o      = valid1_q || valid2_q || valid3_q;
-  assign idle_next_o = !(valid_i || valid1_q || valid2_q);
+  assign valid_o      = valid3_q;
+  assign tag_o        = tag3_q;
+  assign diff_o       = {{(IntervalWidth - DiffWidth) {diff[DiffWidth-1]}}, diff};
+  assign error_o      = !in_range3_q;
+  assign valid_next_o = valid2_q;
+  assign tag_next_o   = tag2_q;
 
 `ifndef SYNTHESIS
   // verilog_format: off
