@@ -202,10 +202,11 @@ PREADY.
   write is counted, so the counter then reads 1.
 * ``IRQ_STATUS`` bits are set by their events and cleared by writing 1. An
   event in the first access cycle of the clearing write leaves the bit set.
-* A read of the low word of ``SYNC_INC``, ``RATE`` or a port's
-  ``LINK_DELAY`` latches the high word, and the next read of that high word
-  returns the latched value, so the two halves belong together. A read of
-  the high word without such a latch returns the live value.
+* A read of the low word of ``SYNC_INC``, ``RATE``, ``OFFSET``,
+  ``RATE_RATIO`` or a port's ``LINK_DELAY`` latches the high word, and the
+  next read of that high word returns the latched value, so the two halves
+  belong together. A read of the high word without such a latch returns the
+  live value.
 
 The strobes to the clock unit and the servo (``inc_load``, ``trim`` and
 ``host_step``) are asserted for one cycle, in cycle *S* + 2, the cycle after
@@ -306,7 +307,10 @@ Global page
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - Bit *p* (below ``CFG.num_ports``): port *p*'s asCapable changed
+     - Bit *p* (below ``CFG.num_ports``): port *p*'s asCapable changed.
+       [8] ``LOCK_CHANGE``: the servo's lock state changed. [9]
+       ``HOLDOVER_CHANGE``: the servo entered or left holdover. [10]
+       ``SYNC_TIMEOUT``: a port's Sync receipt time-out ran out
    * - 0x028
      - ``IRQ_ENABLE``
      - RW
@@ -453,6 +457,101 @@ PSLVERR while the clock unit is in reset.
 
 The reset values of the increments are those of a reset on ``time_rst_n``
 (1.876 ns). A reset on ``rst_n`` alone leaves them as they were.
+
+Servo registers
+^^^^^^^^^^^^^^^
+
+These words of the global page follow the clock registers. They hold the
+servo's settings and show its state and the Sync unit's. Unlike the clock
+registers, they answer while the clock unit is in reset. The gains and the
+step threshold at reset suit the default sync interval of 2^-3 s, and the
+specification's Servo section gives how to scale them with the interval.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0A0
+     - ``SERVO_KP``
+     - RW
+     - 13194
+     - Proportional gain, unsigned. A gain *k* takes *k* × 2^-16 units of
+       2^-41 off y for every 2^-16 ns of offset
+   * - 0x0A4
+     - ``SERVO_KI``
+     - RW
+     - 5278
+     - Integral gain, unsigned, in the same units per 2^-16 ns of the sum of
+       offsets
+   * - 0x0A8
+     - ``STEP_THRESH``
+     - RW
+     - 250000
+     - Step threshold in ns. An offset of larger magnitude steps the
+       synchronized clock
+   * - 0x0AC
+     - ``LOCK_THRESH``
+     - RW
+     - 65536
+     - Lock threshold in 2^-16 ns (1 ns at reset)
+   * - 0x0B0
+     - ``UNLOCK_THRESH``
+     - RW
+     - 262144
+     - Unlock threshold in 2^-16 ns (4 ns at reset)
+   * - 0x0B4
+     - ``SYNC_TIMEOUT``
+     - RW
+     - 3
+     - [7:0] Sync receipt time-out in sync intervals, 1 to 255. A value of 0
+       in [7:0] is refused
+   * - 0x0B8
+     - ``SERVO_STATUS``
+     - RO
+     - 0x2
+     - [0] ``LOCKED``, [1] ``HOLDOVER``, [2] ``SLAVE_VALID`` (a port is
+       Slave), [6:4] ``SLAVE_PORT`` (its index)
+   * - 0x0BC
+     - ``OFFSET_LO``
+     - RO
+     - 0
+     - Last offset the servo used, bits [31:0], in 2^-16 ns
+   * - 0x0C0
+     - ``OFFSET_HI``
+     - RO
+     - 0
+     - Bits [63:32] of that offset, which is signed
+   * - 0x0C4
+     - ``RATE_RATIO_LO``
+     - RO
+     - 0
+     - rateRatio of the last Sync result as its offset from 1, bits [31:0],
+       in 2^-41
+   * - 0x0C8
+     - ``RATE_RATIO_HI``
+     - RO
+     - 0
+     - [7:0] bits [39:32] of that rate offset, which is signed
+   * - 0x0CC
+     - ``SERVO_STEPS``
+     - counter
+     - 0
+     - Steps of the synchronized clock made by the servo
+   * - 0x0D0
+     - ``SERVO_STALE``
+     - counter
+     - 0
+     - Sync results dropped because their Sync was captured before the
+       servo's latest step, or while a step was on its way to the clock
+
+Outside grandmaster mode ``HOLDOVER`` reads 1 while no port is Slave, from
+a reset on ``rst_n`` until the first Sync result, and after a Sync receipt
+time-out until the next result. In grandmaster mode ``LOCKED`` and
+``HOLDOVER`` read 0.
 
 Port pages
 ^^^^^^^^^^
@@ -622,6 +721,26 @@ Port counters
      - 0xD4
      - ``PD_BAD_CORRECTION``
      - Responses dropped for a correctionField out of range
+   * - 22
+     - 0xD8
+     - ``SYNC_FU_NO_MATCH``
+     - Follow_Ups that matched no waiting Sync
+   * - 23
+     - 0xDC
+     - ``SYNC_FU_TIMEOUT``
+     - Syncs dropped by the Follow_Up receipt time-out
+   * - 24
+     - 0xE0
+     - ``SYNC_RECEIPT_TIMEOUT``
+     - Sync receipt time-outs
+   * - 25
+     - 0xE4
+     - ``SYNC_EGRESS_TIMEOUT``
+     - Master Sync egress timestamps that did not come back in time
+   * - 26
+     - 0xE8
+     - ``SYNC_JOB_ERROR``
+     - Sync arithmetic jobs answered with their error flag
 
-The specification's Receive tap, Transmit tap and Peer delay sections give
-exactly when each event is counted.
+The specification's Receive tap, Transmit tap, Peer delay and Sync and
+Follow_Up sections give exactly when each event is counted.

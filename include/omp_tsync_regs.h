@@ -56,12 +56,15 @@
 #define OMP_TS_RATE_BOUND_RESET             1099511628u
 #define OMP_TS_RATE_BOUND_MAX               2199023256u
 
-/* Bit p for port p */
+/* Bit p for port p, then the servo and Sync bits */
 #define OMP_TS_IRQ_STATUS                   0x0024u
 #define OMP_TS_IRQ_STATUS_RESET             0x00000000u
 #define OMP_TS_IRQ_ENABLE                   0x0028u
 #define OMP_TS_IRQ_ENABLE_RESET             0x00000000u
 #define OMP_TS_IRQ_AS_CAPABLE(p)            (1u << (p))
+#define OMP_TS_IRQ_LOCK_CHANGE              (1u << 8)
+#define OMP_TS_IRQ_HOLDOVER_CHANGE          (1u << 9)
+#define OMP_TS_IRQ_SYNC_TIMEOUT             (1u << 10)
 
 /* Clock registers, PSLVERR while the clock unit is in reset */
 #define OMP_TS_LOCAL_INC_FRAC               0x0040u
@@ -118,6 +121,56 @@
 #define OMP_TS_TIME_CMD_STEP_FORWARD        2u
 #define OMP_TS_TIME_CMD_STEP_BACKWARD       3u
 
+/* Servo gains, unsigned, in 2^-41 of y per 2^-16 ns times 2^-16. The reset
+   values suit LOG_SYNC_INTERVAL -3 */
+#define OMP_TS_SERVO_KP                     0x00A0u
+#define OMP_TS_SERVO_KP_RESET               13194u
+#define OMP_TS_SERVO_KI                     0x00A4u
+#define OMP_TS_SERVO_KI_RESET               5278u
+
+/* Step threshold in ns, lock thresholds in 2^-16 ns */
+#define OMP_TS_STEP_THRESH                  0x00A8u
+#define OMP_TS_STEP_THRESH_RESET            250000u
+#define OMP_TS_LOCK_THRESH                  0x00ACu
+#define OMP_TS_LOCK_THRESH_RESET            65536u
+#define OMP_TS_UNLOCK_THRESH                0x00B0u
+#define OMP_TS_UNLOCK_THRESH_RESET          262144u
+
+/* Sync receipt time-out in sync intervals, 1 to 255, 0 is refused */
+#define OMP_TS_SYNC_TIMEOUT                 0x00B4u
+#define OMP_TS_SYNC_TIMEOUT_RESET           3u
+#define OMP_TS_SYNC_TIMEOUT_MASK            0x000000FFu
+
+#define OMP_TS_SERVO_STATUS                 0x00B8u
+#define OMP_TS_SERVO_STATUS_RESET           0x00000002u
+#define OMP_TS_SERVO_STATUS_LOCKED_SHIFT    0u
+#define OMP_TS_SERVO_STATUS_LOCKED_MASK     0x00000001u
+#define OMP_TS_SERVO_STATUS_HOLDOVER_SHIFT  1u
+#define OMP_TS_SERVO_STATUS_HOLDOVER_MASK   0x00000002u
+#define OMP_TS_SERVO_STATUS_SLAVE_VALID_SHIFT 2u
+#define OMP_TS_SERVO_STATUS_SLAVE_VALID_MASK 0x00000004u
+#define OMP_TS_SERVO_STATUS_SLAVE_PORT_SHIFT 4u
+#define OMP_TS_SERVO_STATUS_SLAVE_PORT_MASK 0x00000070u
+
+/* Last offset the servo used, 64-bit signed, 2^-16 ns. Read LO first, it
+   latches HI */
+#define OMP_TS_OFFSET_LO                    0x00BCu
+#define OMP_TS_OFFSET_LO_RESET              0x00000000u
+#define OMP_TS_OFFSET_HI                    0x00C0u
+#define OMP_TS_OFFSET_HI_RESET              0x00000000u
+
+/* rateRatio offset from 1, 40-bit signed, 2^-41. Read LO first, it latches
+   HI */
+#define OMP_TS_RATE_RATIO_LO                0x00C4u
+#define OMP_TS_RATE_RATIO_LO_RESET          0x00000000u
+#define OMP_TS_RATE_RATIO_HI                0x00C8u
+#define OMP_TS_RATE_RATIO_HI_RESET          0x00000000u
+#define OMP_TS_RATE_RATIO_HI_MASK           0x000000FFu
+
+/* Servo counters */
+#define OMP_TS_SERVO_STEPS                  0x00CCu
+#define OMP_TS_SERVO_STALE                  0x00D0u
+
 /* Port pages, p is the port 0 to 7 */
 #define OMP_TS_MAX_PORTS                    8u
 #define OMP_TS_PORT_BASE(p)                 (0x0100u * ((p) + 1u))
@@ -173,8 +226,8 @@
 #define OMP_TS_LINK_DELAY_HI_RESET          0x00000000u
 #define OMP_TS_LINK_DELAY_HI_MASK           0x000000FFu
 
-/* Port counters, k is the counter 0 to 21 */
-#define OMP_TS_NUM_COUNTERS                 22u
+/* Port counters, k is the counter 0 to 26 */
+#define OMP_TS_NUM_COUNTERS                 27u
 #define OMP_TS_COUNTER(p, k)                (OMP_TS_PORT_BASE(p) + 0x80u + 4u * (k))
 #define OMP_TS_CNT_RX_SYNC                  0u
 #define OMP_TS_CNT_RX_FOLLOW_UP             1u
@@ -198,8 +251,13 @@
 #define OMP_TS_CNT_PD_NRR_RANGE             19u
 #define OMP_TS_CNT_PD_EGRESS_TIMEOUT        20u
 #define OMP_TS_CNT_PD_BAD_CORRECTION        21u
+#define OMP_TS_CNT_SYNC_FU_NO_MATCH         22u
+#define OMP_TS_CNT_SYNC_FU_TIMEOUT          23u
+#define OMP_TS_CNT_SYNC_RECEIPT_TIMEOUT     24u
+#define OMP_TS_CNT_SYNC_EGRESS_TIMEOUT      25u
+#define OMP_TS_CNT_SYNC_JOB_ERROR           26u
 
-/* Every counter resets to zero, stops at all ones and clears on any write */
+/* Every counter, the servo's too, resets to zero, stops at all ones and clears on any write */
 #define OMP_TS_COUNTER_RESET                0x00000000u
 #define OMP_TS_COUNTER_MAX                  0xFFFFFFFFu
 

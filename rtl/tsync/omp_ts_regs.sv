@@ -30,6 +30,11 @@ module omp_ts_regs
     input  omp_ts_rx_evt_t      [CFG.num_ports-1:0] rx_evt_i,
     input  omp_ts_tx_evt_t      [CFG.num_ports-1:0] tx_evt_i,
     input  omp_ts_tx_msg_evt_t  [CFG.num_ports-1:0] tx_msg_evt_i,
+    output omp_ts_servo_ctrl_t                      servo_ctrl_o,
+    input  omp_ts_sync_info_t                       sync_info_i,
+    input  omp_ts_sync_evt_t    [CFG.num_ports-1:0] sync_evt_i,
+    input  omp_ts_servo_info_t                      servo_info_i,
+    input  omp_ts_servo_evt_t                       servo_evt_i,
     output logic                                    irq_o
 );
 
@@ -40,12 +45,13 @@ module omp_ts_regs
   localparam int unsigned NumPorts = CFG.num_ports;
 
   // Pages in select order. Page 0 of the address map holds both the global
-  // registers and the clock registers.
+  // registers and, in words 0x10 to 0x27, the clock registers.
   localparam int unsigned PageGlobal = 0;
   localparam int unsigned PageClock = 1;
   localparam int unsigned PagePortBase = 2;
   localparam int unsigned NumPages = PagePortBase + NumPorts;
   localparam logic [IndexWidth-1:0] IdxClockFirst = 6'h10;
+  localparam logic [IndexWidth-1:0] IdxClockLast = 6'h27;
 
   typedef enum logic [1:0] {
     StIdle,
@@ -84,6 +90,7 @@ module omp_ts_regs
   // Cross-page state
   logic [NumPorts-1:0] port_slave;
   logic [NumPorts-1:0] as_capable_change;
+  logic [NumPorts-1:0] sync_timeout;
 
   // --------------------------------------------------------------------------
   // APB access
@@ -94,8 +101,8 @@ module omp_ts_regs
   always_comb begin
     req_select = '0;
     if (req_page == '0) begin
-      req_select[PageGlobal] = req_index < IdxClockFirst;
-      req_select[PageClock]  = req_index >= IdxClockFirst;
+      req_select[PageGlobal] = req_index < IdxClockFirst || req_index > IdxClockLast;
+      req_select[PageClock]  = req_index >= IdxClockFirst && req_index <= IdxClockLast;
     end
     for (int unsigned p = 0; p < NumPorts; p++) begin
       req_select[PagePortBase+p] = req_page == PageWidth'(p + 1);
@@ -195,6 +202,7 @@ module omp_ts_regs
   for (genvar p = 0; p < NumPorts; p++) begin : g_cross
     assign port_slave[p]        = port_ctrl_o[p].role == RoleSlave;
     assign as_capable_change[p] = pd_evt_i[p].as_capable_change;
+    assign sync_timeout[p]      = sync_evt_i[p].sync_timeout;
   end
 
   omp_ts_regs_global #(
@@ -202,17 +210,23 @@ module omp_ts_regs
       .IndexWidth(IndexWidth),
       .DataWidth (DataWidth)
   ) u_global (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .write_i    (page_write[PageGlobal]),
-      .index_i    (dec_index_q),
-      .wdata_i    (dec_wdata_q),
-      .rdata_o    (page_rdata[PageGlobal]),
-      .hit_o      (page_hit[PageGlobal]),
-      .error_o    (page_error[PageGlobal]),
-      .ctrl_o     (ctrl_o),
-      .irq_event_i(as_capable_change),
-      .irq_o      (irq_o)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .write_i            (page_write[PageGlobal]),
+      .read_i             (page_read[PageGlobal]),
+      .index_i            (dec_index_q),
+      .wdata_i            (dec_wdata_q),
+      .rdata_o            (page_rdata[PageGlobal]),
+      .hit_o              (page_hit[PageGlobal]),
+      .error_o            (page_error[PageGlobal]),
+      .ctrl_o             (ctrl_o),
+      .servo_ctrl_o       (servo_ctrl_o),
+      .sync_info_i        (sync_info_i),
+      .servo_info_i       (servo_info_i),
+      .servo_evt_i        (servo_evt_i),
+      .as_capable_change_i(as_capable_change),
+      .sync_timeout_i     (|sync_timeout),
+      .irq_o              (irq_o)
   );
 
   omp_ts_regs_clock #(
@@ -262,7 +276,8 @@ module omp_ts_regs
         .pd_evt_i     (pd_evt_i[p]),
         .rx_evt_i     (rx_evt_i[p]),
         .tx_evt_i     (tx_evt_i[p]),
-        .tx_msg_evt_i (tx_msg_evt_i[p])
+        .tx_msg_evt_i (tx_msg_evt_i[p]),
+        .sync_evt_i   (sync_evt_i[p])
     );
   end
 

@@ -21,7 +21,8 @@ module omp_ts_regs_port
     input  omp_ts_pd_evt_t                       pd_evt_i,
     input  omp_ts_rx_evt_t                       rx_evt_i,
     input  omp_ts_tx_evt_t                       tx_evt_i,
-    input  omp_ts_tx_msg_evt_t                   tx_msg_evt_i
+    input  omp_ts_tx_msg_evt_t                   tx_msg_evt_i,
+    input  omp_ts_sync_evt_t                     sync_evt_i
 );
 
   // Word indices
@@ -36,7 +37,7 @@ module omp_ts_regs_port
   localparam logic [IndexWidth-1:0] IdxLinkDelayHi = 6'h08;
   localparam logic [IndexWidth-1:0] IdxCounters = 6'h20;
 
-  localparam int unsigned NumCounters = 22;
+  localparam int unsigned NumCounters = 27;
   localparam int unsigned DelayWidth = $bits(pdelay_info_i.mean_link_delay);
   localparam int unsigned DelayHiWidth = DelayWidth - DataWidth;
   localparam int unsigned MacHiWidth = 16;
@@ -119,6 +120,11 @@ module omp_ts_regs_port
   // Counters in offset order
   always_comb begin
     counter_events = {
+      sync_evt_i.job_error,
+      sync_evt_i.egress_timeout,
+      sync_evt_i.sync_timeout,
+      sync_evt_i.fu_timeout,
+      sync_evt_i.fu_no_match,
       pd_evt_i.bad_correction,
       pd_evt_i.egress_timeout,
       pd_evt_i.nrr_range,
