@@ -10,9 +10,14 @@ rtl/tsync/omp_ts_clock.sv
 rtl/tsync/omp_ts_tdiff.sv
 rtl/tsync/omp_ts_mul.sv
 rtl/tsync/omp_ts_div.sv
+rtl/tsync/omp_ts_stamp_sum.sv
 rtl/tsync/omp_ts_arith_queue.sv
 rtl/tsync/omp_ts_arith.sv
+rtl/tsync/omp_ts_servo_step.sv
 rtl/tsync/omp_ts_servo.sv
+rtl/tsync/omp_ts_sync_slave.sv
+rtl/tsync/omp_ts_sync_master.sv
+rtl/tsync/omp_ts_sync.sv
 rtl/tsync/omp_ts_rx_tap.sv
 rtl/tsync/omp_ts_tx_tap.sv
 rtl/tsync/omp_ts_msg_tx.sv

@@ -284,20 +284,22 @@ package omp_ts_pkg;
     return kind == JobSyncReceipt || kind == JobFollowUp;
   endfunction
 
+  localparam int unsigned NumJobValues = 4;
+
   typedef struct packed {
-    logic                  valid;
-    omp_ts_job_e           kind;
-    omp_ts_stamp_t [3:0]   stamp;
-    omp_ts_interval_t [1:0] value;
+    logic                                valid;
+    omp_ts_job_e                         kind;
+    omp_ts_stamp_t [3:0]                 stamp;
+    omp_ts_interval_t [NumJobValues-1:0] value;
   } omp_ts_job_req_t;
 
   // Answer for one cycle. error says a result or an operand was out of the
   // range the job type gives.
   typedef struct packed {
-    logic             valid;
-    logic             error;
-    omp_ts_interval_t [1:0] value;
-    omp_ts_stamp_t    stamp;
+    logic                                valid;
+    logic                                error;
+    omp_ts_interval_t [NumJobValues-1:0] value;
+    omp_ts_stamp_t                       stamp;
   } omp_ts_job_rsp_t;
 
   // Global settings
@@ -358,6 +360,15 @@ package omp_ts_pkg;
     logic [31:0] unlock_thresh;
     logic [7:0]  sync_timeout;
   } omp_ts_servo_ctrl_t;
+
+  // Servo settings at reset, for the default sync interval of 2^-3 s. The
+  // gains and the step threshold scale with the interval.
+  localparam logic [31:0] ServoKpDefault = 32'd13_194;
+  localparam logic [31:0] ServoKiDefault = 32'd5_278;
+  localparam logic [31:0] StepThreshDefault = 32'd250_000;
+  localparam logic [31:0] LockThreshDefault = 32'd65_536;
+  localparam logic [31:0] UnlockThreshDefault = 32'd262_144;
+  localparam logic [7:0] SyncTimeoutDefault = 8'd3;
 
   // Result of a Slave Sync and Follow_Up pair, one cycle. offset is the
   // synchronized time less the grandmaster time at the Sync's ingress; far

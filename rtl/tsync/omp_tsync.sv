@@ -86,6 +86,12 @@ module omp_tsync
   omp_ts_rx_evt_t      [NumPorts-1:0]         rx_evt;
   omp_ts_tx_evt_t      [NumPorts-1:0]         tx_evt;
   omp_ts_tx_msg_evt_t  [NumPorts-1:0]         tx_msg_evt;
+  omp_ts_servo_ctrl_t                         servo_ctrl;
+  omp_ts_sync_info_t                          sync_info;
+  omp_ts_sync_evt_t    [NumPorts-1:0]         sync_evt;
+  omp_ts_servo_info_t                         servo_info;
+  omp_ts_servo_evt_t                          servo_evt;
+  omp_ts_sync_result_t                        sync_result;
 
   omp_ts_regs #(
       .CFG      (CFG),
@@ -109,6 +115,11 @@ module omp_tsync
       .rx_evt_i     (rx_evt),
       .tx_evt_i     (tx_evt),
       .tx_msg_evt_i (tx_msg_evt),
+      .servo_ctrl_o (servo_ctrl),
+      .sync_info_i  (sync_info),
+      .sync_evt_i   (sync_evt),
+      .servo_info_i (servo_info),
+      .servo_evt_i  (servo_evt),
       .irq_o        (irq_o)
   );
 
@@ -139,12 +150,17 @@ module omp_tsync
       .ctrl_i      (ctrl),
       .trim_i      (trim),
       .host_step_i (host_step),
-      .inc_load_i  (inc_load),
-      .clock_info_i(clock_info),
-      .job_o       (job_req[req_servo(NumPorts)]),
-      .job_i       (job_rsp[req_servo(NumPorts)]),
-      .rate_o      (rate_load),
-      .step_o      (clock_step)
+      .inc_load_i   (inc_load),
+      .clock_info_i (clock_info),
+      .servo_ctrl_i (servo_ctrl),
+      .sync_result_i(sync_result),
+      .sync_info_i  (sync_info),
+      .job_o        (job_req[req_servo(NumPorts)]),
+      .job_i        (job_rsp[req_servo(NumPorts)]),
+      .rate_o       (rate_load),
+      .step_o       (clock_step),
+      .info_o       (servo_info),
+      .evt_o        (servo_evt)
   );
 
   // Clocks
@@ -161,15 +177,47 @@ module omp_tsync
       .info_o     (clock_info)
   );
 
-  // The Sync unit's places come with the Sync path
-  for (genvar p = 0; p < NumPorts; p++) begin : g_sync_places
-    assign job_req[req_master(NumPorts, p)] = '0;
+  // Sync and Follow_Up of every port
+  omp_ts_rx_msg_t  [NumPorts-1:0] rx_msg;
+  omp_ts_slot_t    [NumPorts-1:0] sync_slot;
+  omp_ts_egress_t  [NumPorts-1:0] sync_egress;
+  omp_ts_msg_req_t [NumPorts-1:0] sync_msg_req;
+  logic            [NumPorts-1:0] sync_msg_ack;
+  omp_ts_job_req_t [NumPorts-1:0] master_job_req;
+  omp_ts_job_rsp_t [NumPorts-1:0] master_job_rsp;
+
+  omp_ts_sync #(
+      .CFG(CFG)
+  ) u_sync (
+      .clk_i        (clk),
+      .rst_ni       (rst_core_n),
+      .ctrl_i       (ctrl),
+      .servo_ctrl_i (servo_ctrl),
+      .port_ctrl_i  (port_ctrl),
+      .tick_i       (tick_q),
+      .clock_info_i (clock_info),
+      .msg_i        (rx_msg),
+      .pdelay_info_i(pdelay_info),
+      .slot_o       (sync_slot),
+      .egress_i     (sync_egress),
+      .msg_req_o    (sync_msg_req),
+      .msg_ack_i    (sync_msg_ack),
+      .master_job_o (master_job_req),
+      .master_job_i (master_job_rsp),
+      .slave_job_o  (job_req[req_slave(NumPorts)]),
+      .slave_job_i  (job_rsp[req_slave(NumPorts)]),
+      .result_o     (sync_result),
+      .info_o       (sync_info),
+      .evt_o        (sync_evt)
+  );
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_master_places
+    assign job_req[req_master(NumPorts, p)] = master_job_req[p];
+    assign master_job_rsp[p]                = job_rsp[req_master(NumPorts, p)];
   end
-  assign job_req[req_slave(NumPorts)] = '0;
 
   // Per port: taps, peer delay and frame builder
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
-    omp_ts_rx_msg_t                   rx_msg;
     omp_ts_slot_t   [NumSlots-1:0]    slot;
     omp_ts_egress_t [NumSlots-1:0]    egress;
     omp_ts_msg_req_t [NumMsgSrc-1:0]  msg_req;
@@ -187,7 +235,7 @@ module omp_tsync
         .xgmii_i    (xgmii_rx_i[p]),
         .ce_i       (rx_ce_i[p]),
         .phase_i    (rx_phase_i[p]),
-        .msg_o      (rx_msg),
+        .msg_o      (rx_msg[p]),
         .evt_o      (rx_evt[p])
     );
 
@@ -217,7 +265,7 @@ module omp_tsync
         .ctrl_i           (ctrl),
         .port_ctrl_i      (port_ctrl[p]),
         .tick_i           (tick_q),
-        .msg_i            (rx_msg),
+        .msg_i            (rx_msg[p]),
         .req_slot_o       (slot[SlotPdelayReq]),
         .req_egress_i     (egress[SlotPdelayReq]),
         .resp_slot_o      (slot[SlotPdelayResp]),
@@ -232,9 +280,10 @@ module omp_tsync
         .evt_o            (pd_evt[p])
     );
 
-    // The Sync unit's requests and slot come with the Sync path
-    assign msg_req[SrcSync] = '0;
-    assign slot[SlotSync]   = '0;
+    assign msg_req[SrcSync]  = sync_msg_req[p];
+    assign sync_msg_ack[p]   = msg_ack[SrcSync];
+    assign slot[SlotSync]    = sync_slot[p];
+    assign sync_egress[p]    = egress[SlotSync];
 
     omp_ts_msg_tx #(
         .CFG      (CFG),
