@@ -996,6 +996,7 @@ module tb_tsync;
   `include "tests_stamp.svh"
   `include "tests_reset.svh"
   `include "tests_pdelay.svh"
+  `include "tests_sync.svh"
   `include "tests_regs.svh"
   `include "tests_errors.svh"
   `include "tests_model.svh"
@@ -1009,6 +1010,7 @@ module tb_tsync;
     run_stamp_test(test_name, found);
     if (!found) run_reset_test(test_name, found);
     if (!found) run_pdelay_test(test_name, found);
+    if (!found) run_sync_test(test_name, found);
     if (!found) run_regs_test(test_name, found);
     if (!found) run_errors_test(test_name, found);
     if (!found) run_model_test(test_name, found);

@@ -6,12 +6,68 @@ task automatic run_regs_test(input string name, output bit found);
   else if (test_name_is(name, "ts_regs_counters")) regs_counters_test();
   else if (test_name_is(name, "ts_clock_host")) clock_host_test();
   else if (test_name_is(name, "ts_irq")) irq_test();
+  else if (test_name_is(name, "ts_regs_servo")) regs_servo_test();
+  else if (test_name_is(name, "ts_regs_sync_egress_queued")) regs_sync_egress_queued_test();
   else found = 1'b0;
 endtask
 
 localparam logic [31:0] RegsPortMask = 32'((64'd1 << NumPorts) - 1);
 localparam logic [31:0] RateBoundMax = 32'd2199023256;
 localparam logic [31:0] NsPerSecond = 32'd1_000_000_000;
+
+// Servo and Sync words of the global page
+localparam logic [15:0] RegsServoKp = 16'h0A0;
+localparam logic [15:0] RegsServoKi = 16'h0A4;
+localparam logic [15:0] RegsStepThresh = 16'h0A8;
+localparam logic [15:0] RegsLockThresh = 16'h0AC;
+localparam logic [15:0] RegsUnlockThresh = 16'h0B0;
+localparam logic [15:0] RegsSyncTimeout = 16'h0B4;
+localparam logic [15:0] RegsServoStatus = 16'h0B8;
+localparam logic [15:0] RegsOffsetLo = 16'h0BC;
+localparam logic [15:0] RegsOffsetHi = 16'h0C0;
+localparam logic [15:0] RegsRateRatioLo = 16'h0C4;
+localparam logic [15:0] RegsRateRatioHi = 16'h0C8;
+localparam logic [15:0] RegsServoSteps = 16'h0CC;
+localparam logic [15:0] RegsServoStale = 16'h0D0;
+
+// Interrupt bits above the ports
+localparam int unsigned RegsIrqLockChange = 8;
+localparam int unsigned RegsIrqHoldoverChange = 9;
+localparam int unsigned RegsIrqSyncTimeout = 10;
+localparam logic [31:0] RegsIrqServoMask = 32'h0000_0700;
+localparam logic [31:0] RegsIrqMask = RegsPortMask | RegsIrqServoMask;
+
+// SERVO_STATUS fields
+localparam logic [31:0] RegsStatusLocked = 32'h1;
+localparam logic [31:0] RegsStatusHoldover = 32'h2;
+localparam logic [31:0] RegsStatusSlaveValid = 32'h4;
+
+// HOLDOVER reads 1 after a reset outside grandmaster mode while no port is
+// Slave, so SERVO_STATUS reads 0x2 although the map's reset column gives 0
+localparam logic [31:0] RegsServoStatusReset = RegsStatusHoldover;
+
+// Port counters, the Sync unit's from k = 22 on
+localparam int unsigned RegsNumCounters = 27;
+localparam int unsigned RegsCntSyncFuNoMatch = 22;
+localparam int unsigned RegsCntSyncFuTimeout = 23;
+localparam int unsigned RegsCntSyncReceiptTimeout = 24;
+localparam int unsigned RegsCntSyncEgressTimeout = 25;
+localparam int unsigned RegsCntSyncJobError = 26;
+
+function automatic logic [15:0] regs_counter_addr(input int p, input int unsigned k);
+  return port_addr(p, PortCounters + 16'(4 * k));
+endfunction
+
+function automatic string regs_counter_name(input int unsigned k);
+  case (k)
+    RegsCntSyncFuNoMatch: return "SYNC_FU_NO_MATCH";
+    RegsCntSyncFuTimeout: return "SYNC_FU_TIMEOUT";
+    RegsCntSyncReceiptTimeout: return "SYNC_RECEIPT_TIMEOUT";
+    RegsCntSyncEgressTimeout: return "SYNC_EGRESS_TIMEOUT";
+    RegsCntSyncJobError: return "SYNC_JOB_ERROR";
+    default: return omp_ts_ref_pkg::counter_name(ts_counter_e'(k));
+  endcase
+endfunction
 
 // Register map as the interface chapter gives it
 typedef enum int {
@@ -55,8 +111,8 @@ function automatic void regs_global_table(ref regs_entry_t entries[$]);
                              32'hFFFF));
   entries.push_back(regs_entry(RegPdDelayThresh, "PD_DELAY_THRESH", AccessRw, PdDelayThreshReset, '1));
   entries.push_back(regs_entry(RegRateBound, "RATE_BOUND", AccessRw, RateBoundReset, '1));
-  entries.push_back(regs_entry(RegIrqStatus, "IRQ_STATUS", AccessW1c, 0, RegsPortMask));
-  entries.push_back(regs_entry(RegIrqEnable, "IRQ_ENABLE", AccessRw, 0, RegsPortMask));
+  entries.push_back(regs_entry(RegIrqStatus, "IRQ_STATUS", AccessW1c, 0, RegsIrqMask));
+  entries.push_back(regs_entry(RegIrqEnable, "IRQ_ENABLE", AccessRw, 0, RegsIrqMask));
   entries.push_back(regs_entry(RegLocalIncFrac, "LOCAL_INC_FRAC", AccessStaged, LocalIncReset[31:0], '1));
   entries.push_back(regs_entry(RegLocalIncNs, "LOCAL_INC_NS", AccessStaged,
                              {28'd0, LocalIncReset[35:32]}, 32'hF));
@@ -82,6 +138,19 @@ function automatic void regs_global_table(ref regs_entry_t entries[$]);
   entries.push_back(regs_entry(RegSetNs, "SET_NS", AccessRw, 0, 32'h3FFF_FFFF));
   entries.push_back(regs_entry(RegSetFrac, "SET_FRAC", AccessRw, 0, 32'hFFFF));
   entries.push_back(regs_entry(RegTimeCmd, "TIME_CMD", AccessWo, 0, '1));
+  entries.push_back(regs_entry(RegsServoKp, "SERVO_KP", AccessRw, 32'd13194, '1));
+  entries.push_back(regs_entry(RegsServoKi, "SERVO_KI", AccessRw, 32'd5278, '1));
+  entries.push_back(regs_entry(RegsStepThresh, "STEP_THRESH", AccessRw, 32'd250000, '1));
+  entries.push_back(regs_entry(RegsLockThresh, "LOCK_THRESH", AccessRw, 32'd65536, '1));
+  entries.push_back(regs_entry(RegsUnlockThresh, "UNLOCK_THRESH", AccessRw, 32'd262144, '1));
+  entries.push_back(regs_entry(RegsSyncTimeout, "SYNC_TIMEOUT", AccessRw, 32'd3, 32'hFF));
+  entries.push_back(regs_entry(RegsServoStatus, "SERVO_STATUS", AccessRo, RegsServoStatusReset, 32'h77));
+  entries.push_back(regs_entry(RegsOffsetLo, "OFFSET_LO", AccessRo, 0, '1));
+  entries.push_back(regs_entry(RegsOffsetHi, "OFFSET_HI", AccessRo, 0, '1));
+  entries.push_back(regs_entry(RegsRateRatioLo, "RATE_RATIO_LO", AccessRo, 0, '1));
+  entries.push_back(regs_entry(RegsRateRatioHi, "RATE_RATIO_HI", AccessRo, 0, 32'hFF));
+  entries.push_back(regs_entry(RegsServoSteps, "SERVO_STEPS", AccessCounter, 0, '1));
+  entries.push_back(regs_entry(RegsServoStale, "SERVO_STALE", AccessCounter, 0, '1));
 endfunction
 
 function automatic void regs_port_table(input int p, ref regs_entry_t entries[$]);
@@ -101,9 +170,8 @@ function automatic void regs_port_table(input int p, ref regs_entry_t entries[$]
                              '1));
   entries.push_back(regs_entry(port_addr(p, PortLinkDelayHi), {prefix, "LINK_DELAY_HI"}, AccessRo, 0,
                              32'hFF));
-  for (int k = 0; k < NumCounters; k++) begin
-    entries.push_back(regs_entry(counter_addr(p, ts_counter_e'(k)),
-                               {prefix, omp_ts_ref_pkg::counter_name(ts_counter_e'(k))},
+  for (int k = 0; k < RegsNumCounters; k++) begin
+    entries.push_back(regs_entry(regs_counter_addr(p, k), {prefix, regs_counter_name(k)},
                                AccessCounter, 0, '1));
   end
 endfunction
@@ -181,6 +249,7 @@ function automatic logic [31:0] regs_legal_value(input string name);
     end
     "RATE_BOUND": value = $urandom_range(0, RateBoundMax);
     "SET_NS": value = {noise[31:30], 30'($urandom_range(0, NsPerSecond - 1))};
+    "SYNC_TIMEOUT": value = {noise[31:8], 8'($urandom_range(1, 255))};
     "PORT_CTRL": begin
       int role;
       role = $urandom_range(0, 2);
@@ -234,6 +303,30 @@ task automatic regs_reset_test();
         end
       end
     end
+
+    // Counters stay at zero through a clearing write
+    foreach (global_table[i]) begin
+      if (global_table[i].access == AccessCounter) begin
+        regs_write_ok(c, global_table[i].addr, $urandom, global_table[i].name);
+        reg_expect(c, global_table[i].addr, 32'd0, global_table[i].name);
+      end
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int i = 0; i < port_table[p].size(); i++) begin
+        if (port_table[p][i].access == AccessCounter) begin
+          regs_write_ok(c, port_table[p][i].addr, $urandom, port_table[p][i].name);
+          reg_expect(c, port_table[p][i].addr, 32'd0, port_table[p][i].name);
+        end
+      end
+    end
+
+    // Latched high halves read zero in either order
+    reg_expect(c, RegsOffsetHi, 32'd0, "OFFSET_HI before a latch");
+    reg_expect(c, RegsOffsetLo, 32'd0, "OFFSET_LO");
+    reg_expect(c, RegsOffsetHi, 32'd0, "OFFSET_HI latched by OFFSET_LO");
+    reg_expect(c, RegsRateRatioHi, 32'd0, "RATE_RATIO_HI before a latch");
+    reg_expect(c, RegsRateRatioLo, 32'd0, "RATE_RATIO_LO");
+    reg_expect(c, RegsRateRatioHi, 32'd0, "RATE_RATIO_HI latched by RATE_RATIO_LO");
 
     // Write-only registers read zero
     regs_write_ok(c, RegTimeCapture, $urandom, "TIME_CAPTURE");
@@ -315,7 +408,7 @@ task automatic regs_read_write(input int c, input regs_entry_t entry);
         name != "RATE_BOUND" && name != "SET_NS") begin
       value = '1;
     end
-    if (i == 1 && name != "PD_CTRL") value = 32'd0;
+    if (i == 1 && name != "PD_CTRL" && name != "SYNC_TIMEOUT") value = 32'd0;
     expected = value & entry.mask;
     regs_write_ok(c, entry.addr, value, entry.name);
     reg_expect(c, entry.addr, expected, entry.name);
@@ -466,6 +559,22 @@ task automatic regs_refused_test();
   regs_write_ok(c, RegSyncCtrl, 32'h03, "SYNC_CTRL of 3");
   reg_expect(c, RegSyncCtrl, 32'h03, "SYNC_CTRL");
 
+  // SYNC_TIMEOUT of zero in [7:0], whatever the bits above
+  kept = 32'($urandom_range(1, 255));
+  regs_write_ok(c, RegsSyncTimeout, kept, "SYNC_TIMEOUT");
+  begin
+    logic [31:0] timeouts[$];
+    timeouts = '{32'h0, 32'h100, 32'hFFFF_FF00, 32'h8000_0000, {24'($urandom), 8'h00}};
+    foreach (timeouts[i]) begin
+      regs_write_refused(c, RegsSyncTimeout, timeouts[i], "SYNC_TIMEOUT");
+      reg_expect(c, RegsSyncTimeout, kept, "SYNC_TIMEOUT after a refused write");
+    end
+  end
+  regs_write_ok(c, RegsSyncTimeout, 32'h0000_0201, "SYNC_TIMEOUT of 1");
+  reg_expect(c, RegsSyncTimeout, 32'd1, "SYNC_TIMEOUT");
+  regs_write_ok(c, RegsSyncTimeout, 32'hFFFF_FFFF, "SYNC_TIMEOUT of 255");
+  reg_expect(c, RegsSyncTimeout, 32'd255, "SYNC_TIMEOUT");
+
   // PD_CTRL: WINDOW outside 2 to the depth, EGRESS_TIMEOUT of zero
   kept = {16'd0, 8'd17, 4'd5, 4'(CoreCfg.window_depth - 1)};
   regs_write_ok(c, RegPdCtrl, kept, "PD_CTRL");
@@ -549,6 +658,21 @@ task automatic regs_refused_test();
              "core %0d: write to 0x%03h in the clock unit's reset answered without PSLVERR", c, addr));
   end
   reg_expect(c, RegCtrl, {13'd0, cfg_ptp_tc[c], cfg_domain[c], 8'd1}, "CTRL in the clock unit's reset");
+
+  // The servo words still answer, and still refuse
+  begin
+    logic [31:0] gain;
+    gain = $urandom;
+    regs_write_ok(c, RegsServoKp, gain, "SERVO_KP in the clock unit's reset");
+    reg_expect(c, RegsServoKp, gain, "SERVO_KP in the clock unit's reset");
+    regs_write_refused(c, RegsSyncTimeout, 32'd0, "SYNC_TIMEOUT of 0 in the clock unit's reset");
+    reg_expect(c, RegsSyncTimeout, 32'd255, "SYNC_TIMEOUT in the clock unit's reset");
+    for (logic [15:0] addr = RegsServoStatus; addr <= RegsServoStale; addr += 4) begin
+      apb_access(c, 1'b0, addr, 32'd0, rdata, slverr);
+      tb_check(slverr === 1'b0, $sformatf(
+               "core %0d: read of 0x%03h in the clock unit's reset answered PSLVERR", c, addr));
+    end
+  end
   release_reset(c, 1'b0, 1'b1, release_cycle);
   wait_out_of_reset(c);
   wait_cycles(c, 4);
@@ -594,8 +718,8 @@ endtask
 
 // Counters
 typedef struct {
-  int unsigned low[NumCounters];
-  int unsigned high[NumCounters];
+  int unsigned low[RegsNumCounters];
+  int unsigned high[RegsNumCounters];
 } counters_range_t;
 
 function automatic bit counters_own_follow_up(input int c, input int p, input ts_frame frame);
@@ -655,21 +779,21 @@ endfunction
 task automatic counters_check(input int c, input int p, input counters_range_t range,
                               input string when);
   logic [31:0] value;
-  for (int k = 0; k < NumCounters; k++) begin
-    reg_read(c, counter_addr(p, ts_counter_e'(k)), value);
+  for (int k = 0; k < RegsNumCounters; k++) begin
+    reg_read(c, regs_counter_addr(p, k), value);
     tb_check(value >= range.low[k] && value <= range.high[k], $sformatf(
              "core %0d port %0d %s: %s is %0d, expected %0d to %0d", c, p, when,
-             omp_ts_ref_pkg::counter_name(ts_counter_e'(k)), value, range.low[k], range.high[k]));
+             regs_counter_name(k), value, range.low[k], range.high[k]));
   end
 endtask
 
 // Every counter of every port: a write of any value clears it
 task automatic counters_clear_all(input int c);
   for (int p = 0; p < NumPorts; p++) begin
-    for (int k = 0; k < NumCounters; k++) regs_write_ok(c, counter_addr(p, ts_counter_e'(k)), $urandom, "counter");
-    for (int k = 0; k < NumCounters; k++) begin
-      reg_expect(c, counter_addr(p, ts_counter_e'(k)), 32'd0, $sformatf("port %0d %s after a clear", p,
-                 omp_ts_ref_pkg::counter_name(ts_counter_e'(k))));
+    for (int k = 0; k < RegsNumCounters; k++) regs_write_ok(c, regs_counter_addr(p, k), $urandom, "counter");
+    for (int k = 0; k < RegsNumCounters; k++) begin
+      reg_expect(c, regs_counter_addr(p, k), 32'd0, $sformatf("port %0d %s after a clear", p,
+                 regs_counter_name(k)));
     end
   end
 endtask
@@ -732,8 +856,9 @@ function automatic void counters_inject_mix(input int link);
   while (bytes.size() < MinFrameBytes) bytes.push_back(8'd0);
   links[link].inject(0, bytes);
 
-  // A response for someone else, and a follow-up with a correctionField
-  // of a whole nanosecond
+  // A response and a follow-up for someone else. The follow-up's
+  // correctionField of a whole nanosecond is never judged, because the range
+  // is checked only after a match.
   counters_frame(MsgPdelayResp, 16'd106, bytes);
   links[link].inject(0, bytes);
   message = new();
@@ -746,6 +871,35 @@ function automatic void counters_inject_mix(input int link);
   message.encode(bytes);
   links[link].inject(0, bytes);
 endfunction
+
+// A Pdelay_Resp to the next Pdelay_Req of a port, with a correctionField of
+// a whole nanosecond. It is injected as soon as the request is on the wire,
+// so it arrives ahead of the peer's own response.
+task automatic counters_inject_bad_response(input int c, input int p, input int link, input int dir,
+                                            input int index, output bit sent);
+  longint end_cycle;
+  byte unsigned bytes[$];
+  ts_ptp_msg request;
+  ts_ptp_msg message;
+  sent = 1'b0;
+  regs_wait_frame(c, p, 1'b0, MsgPdelayReq, 1'b0, index, now_fs() + 40_000 * FsPerNs, end_cycle);
+  if (end_cycle < 0) return;
+  request = tx_frames[c][p][index - 1].ptp;
+  message = new();
+  message.set_type(MsgPdelayResp);
+  message.source_clock = 64'h0A0B_0CFF_FE0D_0E0F;
+  message.source_port = 16'd9;
+  message.seq_id = request.seq_id;
+  message.requesting_clock = request.source_clock;
+  message.requesting_port = request.source_port;
+  message.body_sec = 48'd1000;
+  message.body_ns = 32'd12345;
+  message.correction = 64'h1_0000;
+  message.encode(bytes);
+  while (bytes.size() < MinFrameBytes) bytes.push_back(8'd0);
+  links[link].inject(dir, bytes);
+  sent = 1'b1;
+endtask
 
 // Waits for the next frame on a monitor queue that a test asks for, from an
 // index on. Returns its end cycle, or -1 at the time limit.
@@ -798,6 +952,7 @@ task automatic regs_counters_test();
   int index;
   int offsets[$];
   int unsigned trials;
+  bit bad_response_sent;
 
   log_interval = 3;
   last = NumPorts - 1;
@@ -842,16 +997,23 @@ task automatic regs_counters_test();
   end
 
   // Injected frames of every kind, a delay threshold that every link
-  // exceeds on core 1, and a response held back on core 0's last port past
-  // its egress time-out
+  // exceeds on core 1, a response held back on core 0's last port past its
+  // egress time-out, and a response with a bad correctionField to core 1
+  // port 0's own request
   apb_write(1, RegPdDelayThresh, 32'd1);
   apb_write(0, RegPdCtrl, {16'd0, 8'd1, 4'd2, 4'd8});
   msg_stall[0][last] = 1'b1;
   counters_inject_mix(link0);
+  index = tx_frames[1][0].size();
+  bad_response_sent = 1'b0;
+  fork
+    counters_inject_bad_response(1, 0, link0, 0, index, bad_response_sent);
+  join_none
   for (int p = 0; p < NumPorts; p++) begin
     apb_write(1, port_addr(p, PortCtrl), port_ctrl_value(RolePassive, port_speed[1][p], log_interval));
   end
   wait_us(60.0);
+  tb_check(bad_response_sent, "core 1 port 0 sent no Pdelay_Req to answer with a bad correctionField");
   msg_stall[0][last] = 1'b0;
   wait_us(15.0);
 
@@ -876,7 +1038,7 @@ task automatic regs_counters_test();
         range.high[CntPdDelayHigh] = done;
       end
       if (c == 1 && p == 0) begin
-        range.low[CntPdNoMatch] = 1;
+        range.low[CntPdNoMatch] = 2;
         range.high[CntPdNoMatch] = 2;
         range.low[CntPdBadCorrection] = 1;
         range.high[CntPdBadCorrection] = 1;
@@ -884,6 +1046,10 @@ task automatic regs_counters_test();
       counters_expected(c, p, from_cycle[c], range);
       counters_check(c, p, range, "after faults and injected frames");
     end
+  end
+  for (int c = 0; c < 2; c++) begin
+    reg_expect(c, RegsServoSteps, 32'd0, "SERVO_STEPS without a Slave port");
+    reg_expect(c, RegsServoStale, 32'd0, "SERVO_STALE without a Slave port");
   end
   begin
     counters_range_t seen;
@@ -1542,7 +1708,7 @@ task automatic irq_test();
   for (int c = 0; c < 2; c++) begin
     configure_core(c);
     apb_write(c, RegIrqEnable, (c == 1) ? 32'hFFFF_FFFF : 32'd0);
-    reg_expect(c, RegIrqEnable, (c == 1) ? RegsPortMask : 32'd0, "IRQ_ENABLE");
+    reg_expect(c, RegIrqEnable, (c == 1) ? RegsIrqMask : 32'd0, "IRQ_ENABLE");
     for (int p = 0; p < NumPorts; p++) configure_port(c, p, RoleMaster, log_interval);
   end
   for (int c = 0; c < 2; c++) for (int p = 0; p < NumPorts; p++) irq_wait_capable(c, p, 1'b1, 100.0);
@@ -1697,4 +1863,388 @@ task automatic irq_test();
              "core 0 port 0: PD_DELAY_HIGH is %0d after %0d exchanges above the threshold", count,
              falls));
   end
+endtask
+
+// Servo and Sync words with a running Sync path: core 0 is the grandmaster
+// and core 1 port 0 its Slave
+localparam int RegsServoLog = -16;
+localparam logic [31:0] RegsServoKpFast = 32'd108_085_248;
+localparam logic [31:0] RegsServoKiFast = 32'd43_237_376;
+localparam logic [31:0] RegsStepThreshFast = 32'd30;
+localparam logic [63:0] RegsForeignClock = 64'h0A0B_0CFF_FE0D_0E0F;
+localparam logic [31:0] RegsOneNs = 32'd65536;
+
+// One tick, which is one sync interval at 2^-16 s
+longint regs_tick_fs;
+
+task automatic regs_wait_ticks(input real count);
+  wait_us(real'(regs_tick_fs) * count / 1.0e9);
+endtask
+
+// Servo bits of IRQ_STATUS, with every bit that no event of the map sets
+// checked for zero
+task automatic regs_expect_irq_servo(input int c, input logic [2:0] expected, input string when);
+  logic [31:0] status;
+  reg_read(c, RegIrqStatus, status);
+  tb_check(status[10:8] == expected && (status & ~RegsIrqMask) == 0, $sformatf(
+           "core %0d %s: IRQ_STATUS 0x%08h, expected 0b%03b in [10:8]", c, when, status, expected));
+endtask
+
+task automatic regs_expect_sync_counters(input int c, input int p, input int unsigned expected[5],
+                                         input string when);
+  logic [31:0] value;
+  for (int k = RegsCntSyncFuNoMatch; k <= RegsCntSyncJobError; k++) begin
+    reg_read(c, regs_counter_addr(p, k), value);
+    tb_check(value == expected[k - RegsCntSyncFuNoMatch], $sformatf(
+             "core %0d port %0d %s: %s is %0d, expected %0d", c, p, when, regs_counter_name(k), value,
+             expected[k - RegsCntSyncFuNoMatch]));
+  end
+endtask
+
+task automatic regs_clear_counter(input int c, input int p, input int unsigned k, input string when);
+  regs_write_ok(c, regs_counter_addr(p, k), $urandom, regs_counter_name(k));
+  reg_expect(c, regs_counter_addr(p, k), 32'd0, $sformatf("port %0d %s %s", p, regs_counter_name(k), when));
+endtask
+
+// Host step of the grandmaster by whole nanoseconds
+task automatic regs_gm_step(input logic [31:0] command, input logic [29:0] ns);
+  apb_write(0, RegSetSecHi, 32'd0);
+  apb_write(0, RegSetSecLo, 32'd0);
+  apb_write(0, RegSetNs, {2'd0, ns});
+  apb_write(0, RegSetFrac, 32'd0);
+  apb_write(0, RegTimeCmd, command);
+endtask
+
+// A Sync or Follow_Up from a source that is not the grandmaster, to core 1
+// port 0
+function automatic void regs_inject_sync(input int link, input logic [3:0] kind, input logic [15:0] seq_id,
+                                         input longint correction);
+  byte unsigned bytes[$];
+  ts_ptp_msg message;
+  message = new();
+  message.set_type(omp_ts_msg_e'(kind));
+  message.source_clock = RegsForeignClock;
+  message.source_port = 16'd9;
+  message.seq_id = seq_id;
+  message.log_interval = 8'(RegsServoLog);
+  message.body_sec = 48'd1000;
+  message.body_ns = 32'd12345;
+  message.correction = correction;
+  message.encode(bytes);
+  while (bytes.size() < MinFrameBytes) bytes.push_back(8'd0);
+  links[link].inject(0, bytes);
+endfunction
+
+task automatic regs_wait_slave_follow_up(input string what);
+  int index;
+  longint end_cycle;
+  index = rx_frames[1][0].size();
+  regs_wait_frame(1, 0, 1'b1, MsgFollowUp, 1'b0, index, now_fs() + 3 * regs_tick_fs, end_cycle);
+  tb_check(end_cycle >= 0, $sformatf("no Follow_Up reached core 1 port 0 %s", what));
+endtask
+
+// A high word read after its low word has moved on. The latched read must
+// belong to the low word, and the live read after it shows that the value
+// did move, or the latch was never tried.
+task automatic regs_check_latch(input logic [15:0] low_addr, input logic [15:0] high_addr,
+                                input logic [31:0] high_mask, input logic [31:0] low_before,
+                                input string name);
+  logic [31:0] latched;
+  logic [31:0] live;
+  logic [31:0] low;
+  logic [31:0] high;
+  reg_read(1, high_addr, latched);
+  reg_read(1, high_addr, live);
+  tb_check(latched == ({32{low_before[31]}} & high_mask), $sformatf(
+           "%s_HI latched by a read of %s_LO 0x%08h reads 0x%08h", name, name, low_before, latched));
+  tb_check(live == ({32{~low_before[31]}} & high_mask), $sformatf(
+           "%s_HI without a latch reads 0x%08h after its sign changed, so the latch was not tried",
+           name, live));
+  reg_read(1, low_addr, low);
+  reg_read(1, high_addr, high);
+  tb_check(high == ({32{low[31]}} & high_mask) && low[31] != low_before[31], $sformatf(
+           "%s reads 0x%08h_%08h after its sign changed from 0x%08h", name, high, low, low_before));
+endtask
+
+task automatic regs_servo_test();
+  int link0;
+  int last;
+  logic [31:0] value;
+  logic [31:0] low_before;
+  logic [31:0] status;
+  longint limit_fs;
+  bit locked_before;
+  real expected_ppm;
+  real ratio_ppm;
+  int signed trim;
+  int unsigned zeros[5];
+  int unsigned counts[5];
+
+  last = NumPorts - 1;
+  zeros = '{0, 0, 0, 0, 0};
+  for (int c = 0; c < 2; c++) ptp_check_on[c] = 1'b0;
+  for (int p = 0; p < NumPorts; p++) begin
+    int link;
+    link = link_connect(0, p, 1, p, longint'($urandom_range(150, 400)) * FsPerNs,
+                        longint'($urandom_range(150, 400)) * FsPerNs);
+    if (p == 0) link0 = link;
+  end
+  harness_start();
+  regs_tick_fs = pdelay_interval_fs(RegsServoLog);
+  tb_check(NumPorts >= 2, "the Sync egress time-out needs a second port");
+
+  // Sync interval of 2^-16 s with its gains and step threshold. Core 1's
+  // time-out is held at 255 until the grandmaster runs.
+  for (int c = 0; c < 2; c++) begin
+    configure_core(c);
+    apb_write(c, RegSyncCtrl, {24'd0, 8'(RegsServoLog)});
+    apb_write(c, RegsServoKp, RegsServoKpFast);
+    apb_write(c, RegsServoKi, RegsServoKiFast);
+    apb_write(c, RegsStepThresh, RegsStepThreshFast);
+  end
+  apb_write(1, RegsSyncTimeout, 32'd255);
+  apb_write(1, RegIrqEnable, RegsIrqServoMask);
+  for (int p = 0; p < NumPorts; p++) begin
+    configure_port(0, p, RoleMaster, RegsServoLog);
+    configure_port(1, p, (p == 0) ? RoleSlave : RoleMaster, RegsServoLog);
+  end
+
+  // Peer delay up on the Slave's link, with a neighborRateRatio
+  limit_fs = now_fs() + 20 * regs_tick_fs;
+  do begin
+    regs_wait_ticks(0.5);
+    reg_read(1, port_addr(0, PortPdStatus), status);
+  end while (status[1:0] != 2'b11 && now_fs() < limit_fs);
+  tb_check(status[1:0] == 2'b11, $sformatf("core 1 port 0: PD_STATUS 0x%08h before the grandmaster", status));
+  irq_wait_capable(0, 0, 1'b1, 400.0);
+  reg_expect(1, RegsServoStatus, RegsStatusHoldover | RegsStatusSlaveValid,
+             "SERVO_STATUS of a Slave without results");
+  reg_expect(0, RegsServoStatus, RegsStatusHoldover, "SERVO_STATUS of a bridge without Slave");
+  for (int c = 0; c < 2; c++) regs_expect_irq_servo(c, 3'b000, "before the grandmaster");
+
+  // Grandmaster at 1000 s, so that the Slave's first result steps
+  apb_write(0, RegSetSecHi, 32'd0);
+  apb_write(0, RegSetSecLo, 32'd1000);
+  apb_write(0, RegSetNs, $urandom_range(0, NsPerSecond - 1));
+  apb_write(0, RegSetFrac, $urandom_range(0, 16'hFFFF));
+  regs_set_grandmaster(0, 1'b1);
+  apb_write(0, RegTimeCmd, 32'd1);
+
+  // Entering grandmaster mode ends core 0's holdover
+  reg_expect(0, RegsServoStatus, 32'd0, "SERVO_STATUS in grandmaster mode");
+  regs_expect_irq_servo(0, 3'b010, "after entering grandmaster mode");
+  apb_write(0, RegIrqStatus, 32'd0);
+  apb_write(0, RegIrqStatus, RegsIrqServoMask & ~(32'd1 << RegsIrqHoldoverChange));
+  regs_expect_irq_servo(0, 3'b010, "after writes of 0 to HOLDOVER_CHANGE");
+  apb_write(0, RegIrqEnable, 32'd1 << RegsIrqHoldoverChange);
+  irq_check_level(0, "with HOLDOVER_CHANGE enabled");
+  tb_check(irq[0] === 1'b1, "core 0: irq_o low with HOLDOVER_CHANGE set and enabled");
+  apb_write(0, RegIrqStatus, 32'd1 << RegsIrqHoldoverChange);
+  regs_expect_irq_servo(0, 3'b000, "after HOLDOVER_CHANGE was cleared");
+  irq_check_level(0, "after HOLDOVER_CHANGE was cleared");
+  apb_write(0, RegIrqEnable, 32'd0);
+
+  // Slave locks
+  limit_fs = now_fs() + 60 * regs_tick_fs;
+  do begin
+    wait_us(2.0);
+    reg_read(1, RegsServoStatus, status);
+  end while (status[0] != 1'b1 && now_fs() < limit_fs);
+  tb_check(status[0] == 1'b1, $sformatf("core 1: SERVO_STATUS 0x%08h, the servo did not lock", status));
+  regs_wait_ticks(4.0);
+  reg_expect(1, RegsServoStatus, RegsStatusLocked | RegsStatusSlaveValid, "SERVO_STATUS when locked");
+  reg_expect(1, RegsServoSteps, 32'd1, "SERVO_STEPS after the step to the grandmaster");
+  reg_expect(1, RegsServoStale, 32'd0, "SERVO_STALE");
+  regs_expect_irq_servo(1, 3'b011, "after the lock");
+  irq_check_level(1, "after the lock");
+  tb_check(irq[1] === 1'b1, "core 1: irq_o low with LOCK_CHANGE and HOLDOVER_CHANGE set and enabled");
+  for (int c = 0; c < 2; c++) begin
+    for (int p = 0; p < NumPorts; p++) regs_expect_sync_counters(c, p, zeros, "when locked");
+  end
+
+  // Servo counters and bits clear on a write
+  regs_write_ok(1, RegsServoSteps, $urandom, "SERVO_STEPS");
+  reg_expect(1, RegsServoSteps, 32'd0, "SERVO_STEPS after a clear");
+  regs_write_ok(1, RegsServoStale, $urandom, "SERVO_STALE");
+  reg_expect(1, RegsServoStale, 32'd0, "SERVO_STALE after a clear");
+  apb_write(1, RegIrqStatus, 32'd1 << RegsIrqLockChange);
+  regs_expect_irq_servo(1, 3'b010, "after LOCK_CHANGE was cleared");
+  apb_write(1, RegIrqStatus, 32'd1 << RegsIrqHoldoverChange);
+  regs_expect_irq_servo(1, 3'b000, "after HOLDOVER_CHANGE was cleared");
+  irq_check_level(1, "after the servo bits were cleared");
+
+  // OFFSET_HI latched: the grandmaster steps back 8 ns, which gives an
+  // offset of about +8 ns, then forward 16 ns, which turns it negative
+  regs_gm_step(32'd3, 30'd8);
+  limit_fs = now_fs() + 3 * regs_tick_fs;
+  do begin
+    wait_us(0.5);
+    reg_read(1, RegsOffsetLo, low_before);
+  end while ($signed(low_before) <= 4 * $signed(RegsOneNs) && now_fs() < limit_fs);
+  tb_check($signed(low_before) > 4 * $signed(RegsOneNs), $sformatf(
+           "OFFSET_LO 0x%08h after the grandmaster stepped back 8 ns", low_before));
+  regs_gm_step(32'd2, 30'd16);
+  regs_wait_ticks(1.5);
+  regs_check_latch(RegsOffsetLo, RegsOffsetHi, '1, low_before, "OFFSET");
+  regs_wait_ticks(6.0);
+
+  // RATE_RATIO_HI latched: a trim of -400 ppm on the grandmaster turns the
+  // rateRatio offset from about +200 ppm to about -200 ppm
+  expected_ppm = (real'(clock_model[1].period_fs) / real'(clock_model[0].period_fs) - 1.0) * 1.0e6;
+  reg_read(1, RegsRateRatioLo, low_before);
+  reg_read(1, RegsRateRatioHi, value);
+  ratio_ppm = real'($signed({value[7:0], low_before})) / 2199023255552.0 * 1.0e6;
+  tb_check(value[31:8] == 0 && ratio_ppm > expected_ppm - 10.0 && ratio_ppm < expected_ppm + 10.0, $sformatf(
+           "RATE_RATIO 0x%08h_%08h is %0.3f ppm, expected %0.3f ppm", value, low_before, ratio_ppm,
+           expected_ppm));
+  reg_read(1, RegsRateRatioLo, low_before);
+  trim = -int'(2199023255552.0 * 400.0e-6);
+  apb_write(0, RegTrim, 32'(trim));
+  regs_wait_ticks(2.5);
+  regs_check_latch(RegsRateRatioLo, RegsRateRatioHi, 32'hFF, low_before, "RATE_RATIO");
+  expected_ppm = ((1.0 + expected_ppm * 1.0e-6) * (1.0 - 400.0e-6) - 1.0) * 1.0e6;
+  reg_read(1, RegsRateRatioLo, low_before);
+  reg_read(1, RegsRateRatioHi, value);
+  ratio_ppm = real'($signed({value[7:0], low_before})) / 2199023255552.0 * 1.0e6;
+  tb_check(ratio_ppm > expected_ppm - 10.0 && ratio_ppm < expected_ppm + 10.0, $sformatf(
+           "RATE_RATIO is %0.3f ppm under a trim of -400 ppm, expected %0.3f ppm", ratio_ppm, expected_ppm));
+  apb_write(0, RegTrim, 32'd0);
+  regs_wait_ticks(6.0);
+
+  // SYNC_FU_NO_MATCH: a Follow_Up that no Sync waits for
+  regs_inject_sync(link0, MsgFollowUp, 16'h4321, 0);
+  wait_us(3.0);
+  counts = '{1, 0, 0, 0, 0};
+  regs_expect_sync_counters(1, 0, counts, "after a stray Follow_Up");
+  regs_clear_counter(1, 0, RegsCntSyncFuNoMatch, "after a clear");
+
+  // SYNC_JOB_ERROR: a pair of our own whose correctionField of -2 s puts
+  // the grandmaster time out of range. It follows a Follow_Up of the
+  // grandmaster, so that it replaces no waiting Sync.
+  regs_wait_slave_follow_up("before the pair with a job error");
+  regs_inject_sync(link0, MsgSync, 16'h4400, 0);
+  regs_inject_sync(link0, MsgFollowUp, 16'h4400, -longint'(2_000_000_000) * 65536);
+  wait_us(4.0);
+  counts = '{0, 0, 0, 0, 1};
+  regs_expect_sync_counters(1, 0, counts, "after a pair with a job error");
+  regs_clear_counter(1, 0, RegsCntSyncJobError, "after a clear");
+  regs_wait_ticks(3.0);
+
+  // Receipt time-out: the grandmaster stops right after a Follow_Up, and a
+  // Sync of our own waits for a Follow_Up that never comes
+  apb_write(1, RegsSyncTimeout, 32'd2);
+  reg_read(1, RegsServoStatus, status);
+  locked_before = status[0];
+  for (int c = 0; c < 2; c++) apb_write(c, RegIrqStatus, RegsIrqServoMask);
+  regs_wait_slave_follow_up("before the grandmaster stops");
+  regs_set_grandmaster(0, 1'b0);
+  regs_inject_sync(link0, MsgSync, 16'h4500, 0);
+  regs_wait_ticks(8.0);
+  counts = '{0, 1, 1, 0, 0};
+  regs_expect_sync_counters(1, 0, counts, "after the grandmaster stopped");
+  reg_expect(1, RegsServoStatus, RegsStatusHoldover | RegsStatusSlaveValid,
+             "SERVO_STATUS after a receipt time-out");
+  regs_expect_irq_servo(1, {2'b11, locked_before}, "after a receipt time-out");
+  irq_check_level(1, "after a receipt time-out");
+  tb_check(irq[1] === 1'b1, "core 1: irq_o low with SYNC_TIMEOUT set and enabled");
+  reg_expect(0, RegsServoStatus, RegsStatusHoldover, "SERVO_STATUS after grandmaster mode was left");
+  regs_expect_irq_servo(0, 3'b010, "after grandmaster mode was left");
+  apb_write(1, RegIrqStatus, 32'd1 << RegsIrqSyncTimeout);
+  regs_expect_irq_servo(1, {2'b01, locked_before}, "after SYNC_TIMEOUT was cleared");
+  irq_check_level(1, "after SYNC_TIMEOUT was cleared");
+  regs_clear_counter(1, 0, RegsCntSyncFuTimeout, "after a clear");
+  regs_clear_counter(1, 0, RegsCntSyncReceiptTimeout, "after a clear");
+  regs_wait_ticks(4.0);
+  regs_expect_sync_counters(1, 0, zeros, "in a lasting receipt time-out");
+  reg_expect(1, RegsServoSteps, 32'd0, "SERVO_STEPS after host steps below STEP_THRESH");
+  reg_expect(1, RegsServoStale, 32'd0, "SERVO_STALE");
+
+  // SYNC_EGRESS_TIMEOUT: the grandmaster sends every four ticks with an
+  // egress time-out of two, and a stalled stream holds one Sync at its head
+  // past the time-out. Peer delay on that link is put off to 8 s first, so
+  // that no Pdelay_Req gets ahead of the Sync.
+  apb_write(0, port_addr(last, PortCtrl), port_ctrl_value(RoleMaster, port_speed[0][last], 3));
+  apb_write(1, port_addr(last, PortCtrl), port_ctrl_value(RoleMaster, port_speed[1][last], 3));
+  regs_wait_ticks(3.0);
+  apb_write(0, RegSyncCtrl, {24'd0, 8'(-14)});
+  apb_write(0, RegPdCtrl, {16'd0, 8'd2, 4'd2, 4'd8});
+  regs_set_grandmaster(0, 1'b1);
+  regs_hold_sync(last, 1'b0, "at the head of its stream");
+  regs_clear_counter(0, last, RegsCntSyncEgressTimeout, "after a clear");
+  regs_wait_ticks(2.0);
+  reg_expect(0, regs_counter_addr(last, RegsCntSyncEgressTimeout), 32'd0,
+             "SYNC_EGRESS_TIMEOUT once the stream runs again");
+endtask
+
+// Holds core 0's stream on a port past the egress time-out of the next
+// grandmaster Sync, with Syncs every four ticks and a time-out of two. The
+// Sync's exchange must be abandoned and counted once. The Sync is either the
+// first frame of the held stream or waits at the frame builder behind one.
+task automatic regs_hold_sync(input int last, input bit queued, input string where);
+  int unsigned counts[5];
+  int index;
+  int taken;
+  longint end_cycle;
+  logic [15:0] stuck_seq;
+  bit stuck_found;
+  bit follow_up_sent;
+  index = tx_frames[0][last].size();
+  regs_wait_frame(0, last, 1'b0, MsgFollowUp, 1'b0, index, now_fs() + 10 * regs_tick_fs, end_cycle);
+  tb_check(end_cycle >= 0, $sformatf("core 0 port %0d sent no Follow_Up in grandmaster mode", last));
+
+  // The next Sync is asked for four ticks after the one just followed up,
+  // and its time-out falls two ticks later, before the Sync after it
+  taken = msg_log[0][last].size();
+  msg_stall[0][last] = 1'b1;
+  regs_wait_ticks(6.5);
+  msg_stall[0][last] = 1'b0;
+  regs_wait_ticks(1.0);
+  counts = '{0, 0, 0, 1, 0};
+  regs_expect_sync_counters(0, last, counts, {"after a Sync held ", where});
+  tb_check(msg_log[0][last].size() > taken && msg_log[0][last][taken].ptp != null &&
+           (msg_log[0][last][taken].ptp.msg_type == MsgSync) != queued, $sformatf(
+           "core 0 port %0d: the held stream did not hold the Sync %s", last, where));
+
+  // Its exchange was abandoned, so no Follow_Up carries its sequenceId
+  stuck_found = 1'b0;
+  follow_up_sent = 1'b0;
+  for (int i = index; i < tx_frames[0][last].size(); i++) begin
+    ts_frame frame;
+    frame = tx_frames[0][last][i];
+    if (frame.ptp == null) continue;
+    if (!stuck_found && frame.ptp.msg_type == MsgSync) begin
+      stuck_found = 1'b1;
+      stuck_seq = frame.ptp.seq_id;
+    end else if (stuck_found && frame.ptp.msg_type == MsgFollowUp && frame.ptp.seq_id == stuck_seq) begin
+      follow_up_sent = 1'b1;
+    end
+  end
+  tb_check(stuck_found && !follow_up_sent, $sformatf(
+           "core 0 port %0d: the Sync held %s past its time-out %s", last, where,
+           stuck_found ? "was still followed up" : "never reached the wire"));
+endtask
+
+// A grandmaster Sync that waits at the frame builder behind a held peer
+// delay frame. Its time-out runs from the request, not from the builder.
+task automatic regs_sync_egress_queued_test();
+  int last;
+  last = NumPorts - 1;
+  for (int c = 0; c < 2; c++) ptp_check_on[c] = 1'b0;
+  for (int p = 0; p < NumPorts; p++) begin
+    void'(link_connect(0, p, 1, p, longint'($urandom_range(150, 400)) * FsPerNs,
+                       longint'($urandom_range(150, 400)) * FsPerNs));
+  end
+  harness_start();
+  regs_tick_fs = pdelay_interval_fs(RegsServoLog);
+  for (int c = 0; c < 2; c++) begin
+    configure_core(c);
+    for (int p = 0; p < NumPorts; p++) configure_port(c, p, RoleMaster, RegsServoLog);
+  end
+  irq_wait_capable(0, last, 1'b1, 400.0);
+
+  // ALLOWED_LOST of 15 keeps the port asCapable through the hold
+  apb_write(0, RegSyncCtrl, {24'd0, 8'(-14)});
+  apb_write(0, RegPdCtrl, {16'd0, 8'd2, 4'd15, 4'd8});
+  regs_set_grandmaster(0, 1'b1);
+  regs_hold_sync(last, 1'b1, "behind a peer delay frame");
 endtask
