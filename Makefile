@@ -13,6 +13,7 @@ UNITS   := $(sort $(notdir $(wildcard dv/unit/*)))
 include tools/tools.mk
 -include dv/tests/tests.mk
 -include dv/tsync/tests.mk
+-include dv/tsync/ports.mk
 
 .PHONY: all ci lint test test-verilator elab unit coverage model formal mutants mutants-ci mutants-equiv clean
 all: lint test elab
@@ -38,7 +39,7 @@ lint: | $(BUILD)
 
 # Self-checking tests: unit testbenches, then the top-level suites of the
 # port and of the time synchronization core
-test: unit top ts-top
+test: unit top ts-top ts-ports
 
 # Unit tests: dv/unit/NAME/files.f, top tb_NAME, seeds in dv/unit/NAME/seeds.
 # A unit of another block names the make variable of its design file list in
