@@ -393,3 +393,122 @@ runs outside CI. A ``make`` target in a row names its own run.
        and plain controls instead, and the routed netlist is proved against
        the synthesized one register by register
      - ``make equiv``
+
+Time synchronization core
+-------------------------
+
+The time synchronization core's plan was reviewed in the same way before its
+design work, by a reviewer who had only the requirements and the plan. The
+rows below are its findings, each with what the core does about it and the
+test or run that covers it. The tests are in ``dv/tests/tsync`` and
+``dv/tests/tsync_ports`` and run under ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - One in-order arithmetic queue put a bridge's Follow_Up corrections
+       behind four rate ratio divisions, about 400 cycles at eight ports
+     - serious
+     - Sync receipt and Follow_Up jobs are served first, a job in service is
+       never preempted, and the specification bounds every job and the waits
+       at eight ports. The Follow_Up target is 256 cycles
+     - ``sync_eight_ports_fu``, ``unit-ts_arith`` (service order and cycle
+       counts at 18 places)
+   * - A trimmed grandmaster sent a rate ratio of exactly 1, so a Sync held in
+       a queue got a correction short by the trim times its residence, and a
+       500 ppm clamp stopped an end station that needs the trim plus two
+       oscillators' offsets
+     - serious
+     - The grandmaster's Follow_Up carries its y as cumulativeScaledRateOffset,
+       and ``RATE_BOUND`` goes up to 1000 ppm
+     - ``sync_gm_trim``, ``ts_regs_refused``
+   * - Timestamps of 0.1 ns and an 8-bit phase could not give
+       neighborRateRatio within 2x10^-9 over a 1 ms window
+     - serious
+     - The phase has 16 fraction bits end to end, stamps keep 2^-16 ns
+     - ``ts_stamp_*`` (every t2 and t3 within 0.01 ns of the true local
+       clock at each speed), ``pd_link_*``
+   * - A reset of the core set both clocks to zero, and every port saw a
+       backward step of decades
+     - serious
+     - The clock unit has its own reset, ``time_rst_n``. A reset on ``rst_n``
+       leaves both clocks running at their rate, and the clock unit keeps the
+       increments and the rate
+     - ``ts_reset_core``, ``ts_reset_time``, ``ts_reset_first_access``,
+       ``ts_ports_core_reset``
+   * - With a 500 ppm clamp and a 1 us step threshold an offset between
+       244 ns and 1 us could not lock within 32 intervals at 2^-16 s
+     - minor
+     - The step threshold is what the clamp slews in four intervals, and the
+       specification scales it and the gains with the interval
+     - ``sync_lock_offsets_above``, ``sync_lock_offsets_second``,
+       ``sync_lock_offsets_below``
+   * - At 1 Gb/s a Follow_Up behind a maximum frame on each hop missed a
+       15.26 us interval, so the end station never locked under traffic
+     - minor
+     - The specification gives the shortest interval per speed for a loaded
+       link, 2^-13 s at 1 Gb/s
+     - ``sync_chain_loaded_1g`` (2^-13 s, full background traffic)
+   * - A Sync captured just before a step was judged after it, so the step
+       was measured twice
+     - minor
+     - Every captured synchronized time carries the clock's step count, and a
+       result whose count is stale is dropped
+     - ``sync_step_open_sync``, ``sync_gm_step``
+   * - The 128-cycle response target had no trigger, and at 1 Gb/s a record
+       is released 307 cycles after its timestamp point
+     - minor
+     - Each response target runs from the release of the record that causes
+       it, exactly 8 cycles after its ``/T/`` word, or from the egress stamp
+       that completes it
+     - ``pd_response_time_*``, ``eight_ports``
+   * - The servo added Kp times the offset, which is positive feedback
+     - minor
+     - The proportional and integral terms are subtracted and a step is by
+       minus the offset
+     - ``sync_chain_*``, ``sync_lock_offsets_*``
+   * - A window of eight t3 and t4 pairs is about 1,300 bits a port, not a
+       few hundred
+     - minor
+     - The window stays in flops, 1,504 a port (8 pairs of two 94-bit
+       stamps)
+     - ``make synth-tsync`` (flop counts per unit)
+   * - Two oscillators at +100 and -100 ppm are 200.02 ppm apart, so a
+       neighborRateRatio bound of exactly 200 ppm refused the very links the
+       targets name (found by the error tests)
+     - serious
+     - The bound is 2^-12 (244 ppm)
+     - ``pd_link_*``, ``err_nrr_range``, ``err_nrr_range_core``
+   * - An egress stamp returned eight cycles after its frame's ``/T/`` went
+       to a slot that had been closed and opened again for the next
+       exchange, giving that exchange the old frame's time (found by reading)
+     - serious
+     - The slot is judged again at the return
+     - ``unit-ts_rx_tap`` (slots changed between a frame's end and its
+       return), ``model_stamp_slot_change``, protocol model of the peer delay
+       exchange
+   * - A second Pdelay_Resp that came after its exchange completed cleared
+       asCapable only until that exchange's link delay answer set it again
+       (found by reading)
+     - serious
+     - A link delay answer sets asCapable only for an exchange without a
+       second response
+     - ``pd_two_responders``, ``model_two_resp_both``
+   * - At a sync interval of one tick the Follow_Up wait could end at the next
+       tick, a few microseconds after its Sync (found by reading)
+     - serious
+     - The wait and the Sync receipt time-out start counting at the tick
+       after their start, so a wait lasts one to two intervals
+     - ``sync_chain_*`` at 2^-16 s, ``sync_lost_fu``
+   * - A rate job in flight when the clock unit alone was reset loaded its old
+       rate after the reset (found by reading)
+     - minor
+     - The servo drops a rate answer when the clock unit was reset meanwhile
+     - Not covered by a committed test. ``ts_reset_time`` resets the clock
+       unit with no rate job in flight, and the case was shown only by a
+       scratch testbench of the servo, the arithmetic unit and the clock

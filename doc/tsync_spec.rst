@@ -9,8 +9,8 @@ time drives ``ptp_time_i`` of every ``omp_tsn_port``. Ports and registers are
 described in the time synchronization core's interface chapter. This page
 gives the behaviour and every number that verification needs.
 
-The core is in development. The Sync and Follow_Up exchanges and the PI
-servo are not built yet. The sections below say what the current RTL does.
+The core is in development. Its units are all built. The sections below say
+what the RTL does.
 
 Numbers
 -------
@@ -388,33 +388,236 @@ tick if the new role is not Disabled.
 Sync and Follow_Up
 ------------------
 
-The Sync unit is not built yet. Its protocol model (``make model``) settled
-these rules, which the unit will follow.
+In the following, L is ``SYNC_CTRL.LOG_SYNC_INTERVAL`` and one sync interval
+is 2^(16 + L) ticks.
 
-- A Follow_Up is paired only with the Sync waiting at the Slave port, and
-  only if both its sequenceId and its sourcePortIdentity equal that Sync's.
-  Any other Follow_Up is dropped and counted. Without the identity check, an
-  upstream whose port identity changes gets a Follow_Up paired with another
-  port's Sync.
-- A Sync received at the Slave port replaces the one waiting, which is
-  abandoned, so a Follow_Up never pairs with a Sync older than the newest.
-- The Follow_Up receipt time-out drops the waiting Sync one sync interval
-  after its receipt. A Sync must never wait as long as the upstream takes to
-  wrap its sequenceId. At a 2-bit sequenceId the model passes with waits of
-  up to three intervals and fails at four, where a Follow_Up pairs with the
-  Sync four before it after lost Syncs. This assumes that a source sends at
-  most one Sync an interval and each Follow_Up within one interval of its
-  Sync, and that a link holds a frame for at most one interval.
-- A pair whose Sync receipt job cannot start yet waits in one place, and a
-  newer pair replaces it. A role change of the Slave port drops the waiting
-  Sync and any waiting pair. A job already in the arithmetic unit cannot be
-  withdrawn, so its answer is dropped when it comes. The Sync receipt job
-  must answer well within one sync interval.
-- The Sync receipt time-out counts sync intervals from the last result the
-  servo took, or from the port becoming Slave. After the time-out the servo
-  enters holdover. It also enters holdover when the port leaves the Slave
-  role, and leaves holdover at the next result. A job answered with its
-  error flag is not a result.
+Roles
+~~~~~
+
+In bridge mode (``CTRL.GRANDMASTER`` clear) the Slave port is the port whose
+role is Slave and which is asCapable. In grandmaster mode no port is Slave. A
+Master port is a port whose role is Master and which is asCapable. Any change
+of these, a change of ``GRANDMASTER`` included, counts as a role change of the
+ports concerned. An end station is a bridge with a Slave port and no Master
+port.
+
+Slave port
+~~~~~~~~~~
+
+A Sync record at the Slave port becomes the waiting Sync, and a Sync already
+waiting is dropped. A Follow_Up record pairs with the waiting Sync when both
+its sequenceId and its sourcePortIdentity match. Any other Follow_Up is
+dropped and counts ``SYNC_FU_NO_MATCH``. The waiting Sync is dropped, and
+counts ``SYNC_FU_TIMEOUT``, at the (2^(16 + L) + 1)-th tick after its record,
+so it waits between one and two intervals. A pair starts one Sync receipt job
+when the Slave's place at the arithmetic unit is free, and otherwise waits in
+one place, where a newer pair replaces it. A role change of the Slave port
+drops the waiting Sync and the waiting pair, and the answer of a job already
+started is dropped when it comes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sync receipt operand
+     - Content
+   * - stamp 0
+     - the Sync's ingress time in the synchronized clock (S)
+   * - stamp 1
+     - preciseOriginTimestamp (POT), fraction 0
+   * - value 0
+     - the Follow_Up's correctionField (c)
+   * - value 1
+     - meanLinkDelay of the Slave port (D, 0 when not valid)
+   * - value 2
+     - neighborRateRatio offset of the Slave port (r, 0 when not valid)
+   * - value 3
+     - cumulativeScaledRateOffset (cum, 0 without the TLV)
+
+The job computes the rateRatio RR = cum + r + floor(cum × r / 2^41), the link
+delay in local time D' = D - floor(D × r / 2^41), the grandmaster time at the
+Sync's ingress G = POT + c + D' + floor(D' × RR / 2^41), and the offset S - G.
+D' is a first-order division by 1 + r. Its error is at most D × r^2 / (1 + r)
+plus 2^-16 ns, which is 0.04 ps for a 1 us link at the neighborRateRatio
+bound. Each answer without an error flag gives the servo one result, with the
+offset, RR, G, and the Sync's synchronized ingress time and step count. An
+offset whose seconds are more than 127 apart is still a result, marked far,
+with G and RR valid. An answer with its error flag is no result and counts
+``SYNC_JOB_ERROR`` at the Slave port.
+
+The Sync receipt time-out counts whole sync intervals from the last result, or
+from the port becoming Slave, starting at the tick after. When the count
+reaches ``SYNC_TIMEOUT``, ``SYNC_RECEIPT_TIMEOUT`` counts, interrupt bit
+``SYNC_TIMEOUT`` is set and the core enters holdover. Holdover is also entered
+in bridge mode while no port is Slave and after a change of Slave port, and it
+ends at the next result. The Master ports of a bridge send no Syncs while the
+Slave is timed out.
+
+Intervals on a loaded link
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A Follow_Up can wait behind a maximum frame at every hop, 12.3 us at 1 Gb/s,
+4.9 us at 2.5 Gb/s and 1.2 us at 10 Gb/s. Its Sync must still be waiting
+when it arrives, and a newer Sync abandons an older one, so the sync interval
+must exceed those waits over the hops from the grandmaster. With full
+background traffic and up to two hops, the shortest sync interval is 2^-13 s
+at 1 Gb/s, 2^-15 s at 2.5 Gb/s and 2^-16 s at 10 Gb/s. The same holds for
+the Pdelay_Req interval, whose responses must come back within it.
+
+Master ports
+~~~~~~~~~~~~
+
+A grandmaster runs an interval timer from reset that ends an interval every
+2^(16 + L) ticks. At each end every Master port sends a Sync. A bridge sends a
+Sync on every Master port for each Sync record at its Slave port, except
+during a Sync receipt time-out. Each port numbers its Syncs on its own, from
+65528 after a reset on ``rst_n``, wrapping. The Sync slot is opened with the
+Sync's sequenceId when the Sync is asked for, and the Follow_Up carries the
+same sequenceId.
+
+A grandmaster's Follow_Up carries the seconds and nanoseconds of the Sync's
+synchronized egress time as preciseOriginTimestamp, its 16-bit fraction as
+correctionField, and y saturated to 32 bits as cumulativeScaledRateOffset,
+with the other TLV fields zero. y is the grandmaster's own rate against its
+local clock, which downstream cores measure their neighborRateRatio against,
+so a trimmed grandmaster still corrects a Sync's residence correctly.
+
+A bridge's Follow_Up needs both its own Sync's egress stamp and the Slave's
+answer for the Sync that triggered it. It then runs a Follow_Up job on the
+port's own place at the arithmetic unit with E, the Master Sync's local egress
+time, N, the Slave Sync's local ingress time, the received correctionField c,
+RR and D'. The answer is c + R + floor(R × RR / 2^41) with R = E - N + D'. The
+Follow_Up carries the received preciseOriginTimestamp, the answer as
+correctionField, RR saturated to 32 bits as cumulativeScaledRateOffset, and the
+received TLV fields after it.
+
+Every Slave Sync abandons the older Master exchanges, whether or not new Syncs
+are sent. A Sync already waiting at the frame builder when the next trigger
+comes is kept, and a trigger that comes while a Follow_Up waits at the builder
+sends its Sync after that Follow_Up. If the egress stamp has not come back at
+the ``EGRESS_TIMEOUT``-th tick after the Sync was asked for, the exchange is
+abandoned and counts ``SYNC_EGRESS_TIMEOUT``. A role change abandons the
+port's exchange.
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Cycles
+   * - Slave Sync record released
+     - Master Sync request
+     - 2
+   * - Tick that ends an interval
+     - grandmaster Sync request
+     - 2
+   * - Follow_Up record released
+     - Sync receipt job (place free)
+     - 3
+   * - Sync receipt answer
+     - result
+     - 1
+   * - Sync receipt answer
+     - Follow_Up job (stamp in)
+     - 2
+   * - Egress stamp
+     - Follow_Up job (answer in)
+     - 1
+   * - Egress stamp
+     - grandmaster Follow_Up request
+     - 1
+   * - Follow_Up job answer
+     - Follow_Up request
+     - 1
+
+With eight Master ports whose stamps come back together, the last Follow_Up
+job answers at most 190 cycles after its request (see Arithmetic), and the
+frame builder offers the Follow_Up within the 256-cycle target unless it is
+sending a frame of its own already.
+
+Protocol model
+~~~~~~~~~~~~~~
+
+The Sync and Follow_Up exchange at a Slave port has a protocol model
+(``make model``) at a 2-bit sequenceId with loss, both time-outs, job errors
+and role changes, with two sources. It settled the pairing rules above.
+Without the identity check, an upstream whose port identity changes gets a
+Follow_Up paired with another port's Sync. Without the replacement of a
+waiting Sync, a Follow_Up pairs with a Sync older than the newest. At a 2-bit
+sequenceId the model passes with Follow_Up waits of up to three intervals
+and fails at four, where a Follow_Up pairs with the Sync four before it after
+lost Syncs. The wait of one to two intervals is therefore safe with 16-bit
+sequenceIds, given that a source sends at most one Sync an interval and each
+Follow_Up within one interval of its Sync, and that a link holds a frame for
+at most one interval. The model also assumes that a Sync receipt job answers
+within the interval it starts, which the job bound below meets by far.
+
+Servo
+-----
+
+In grandmaster mode the servo takes no results, and the host's trim and
+local increment writes work as described under Clocks. In bridge mode every
+result is judged in this order.
+
+- A result is dropped, and counts ``SERVO_STALE``, when its step count
+  differs from the clock's, or while a step of the servo has not yet landed.
+  A Sync captured before a step would otherwise measure the step again.
+- While holdover is on, results are ignored and not counted, and the rate in
+  force stays.
+- A far result, |offset| above ``STEP_THRESH`` nanoseconds, or |offset| of
+  2^29 ns or more (the servo job's range) steps the synchronized clock by
+  G - S, computed exactly from the two times. The step clears the sum,
+  unlocks and counts ``SERVO_STEPS``. It reaches the clock unit 6 cycles after
+  the result. Unless the result was far, y is then set to RR (feed-forward)
+  through the servo job with offset and sum zero.
+- Otherwise the servo job gives y = RR - floor(kp × o / 2^16) -
+  floor(ki × (s + o) / 2^16), which is clamped to ±``RATE_BOUND``. The sum s
+  takes s + o unless y was clamped. y is loaded through the increment job, 48
+  cycles after the result on an idle arithmetic unit.
+
+One result waits while the servo is busy, and a newer one replaces it. The
+servo locks at the first offset within ``LOCK_THRESH`` and unlocks at any
+offset above ``UNLOCK_THRESH``, at a step, in holdover, in grandmaster mode
+and at a clock reset. Each change of lock sets interrupt bit ``LOCK_CHANGE``
+and each change of holdover bit ``HOLDOVER_CHANGE``. A reset on ``rst_n``
+never loads a rate or a step by itself.
+
+Gains and thresholds
+~~~~~~~~~~~~~~~~~~~~
+
+Let T be the sync interval. With a = kp × T × 2^-41 and b = ki × T × 2^-41 (T
+in ns), the offset follows x' = x - a × x - b × (s + x) once y is out of the
+clamp and the rate is loaded early in the interval. The defaults give
+a = 0.75 and b = 0.30 at 125 ms (L = -3), where the loop's poles are
+0.475 ± 0.156j at radius 0.5, so the error halves every interval. A rate
+loaded up to half an interval late still leaves the largest pole at 0.79.
+
+.. list-table::
+   :header-rows: 1
+
+   * - L
+     - ``SERVO_KP``
+     - ``SERVO_KI``
+     - ``STEP_THRESH``
+   * - -3 (reset values)
+     - 13,194
+     - 5,278
+     - 250,000 ns
+   * - -13
+     - 13,510,656
+     - 5,404,672
+     - 244 ns
+   * - -16
+     - 108,085,248
+     - 43,237,376
+     - 30 ns
+
+The gains scale as kp = 13,194 × 2^(-3 - L) and ki = 5,278 × 2^(-3 - L),
+rounded. The step threshold is what ``RATE_BOUND`` slews in four sync
+intervals, 4 × ``RATE_BOUND`` × 2^-41 × 10^9 × 2^L ns, 250,000 × 2^(L + 3)
+ns at 500 ppm. ``LOCK_THRESH`` (1 ns) and ``UNLOCK_THRESH`` (4 ns) do not
+scale. With these values a model of the loop with rateRatios of ±200 ppm
+locks within 13 intervals at L = -16 and -13 and within 23 at L = -3, from
+any offset below the step threshold, and within 2 after a step.
 
 Arithmetic
 ----------
@@ -449,6 +652,20 @@ error flag.
      - local increment, rate offset y
      - increment + floor(increment × y / 2^41). Error if y is outside
        [-2^33, 2^33) or the result does not fit in 36 bits
+   * - Sync receipt
+     - S, POT, c, D, r, cum (see Sync and Follow_Up)
+     - offset S - G, RR, D', G, and a far flag. Error if cum or r is outside
+       [-2^31, 2^31), D is outside [-2^46, 2^46), POT's nanoseconds are 10^9
+       or more, or c + D' + floor(D' × RR / 2^41) is outside [0, 1 s)
+   * - Follow_Up
+     - E, N, c, RR, D'
+     - c + R + floor(R × RR / 2^41) with R = E - N + D'. Error if RR is
+       outside [-2^39, 2^39), c outside [-2^62, 2^62) or R outside [0, 2^47)
+   * - Servo
+     - offset o, RR, sum s, kp and ki
+     - y = RR - floor(kp × o / 2^16) - floor(ki × (s + o) / 2^16) and s + o.
+       Error if o or s + o is outside [-2^45, 2^45) or RR outside
+       [-2^39, 2^39)
 
 The divider keeps 32 significant bits of dt4. With L the bit length of dt4
 and s = max(L - 32, 0), the answer is (dt3 - dt4) × 2^(41 - s) divided by
@@ -467,16 +684,27 @@ sooner than their service time.
    * - Job
      - Cycles from the start of service to the answer
    * - Rate ratio
-     - 45
+     - 29
    * - Link delay
-     - 25
+     - 16
    * - Increment
+     - 17
+   * - Sync receipt
+     - 36
+   * - Follow_Up
      - 21
+   * - Servo
+     - 18
 
-With eight ports and every place holding a job, a job that is not urgent
-waits at most 362 cycles for its service to start, which is eight rate ratio
-jobs and the urgent places ahead of it. The Sync path's jobs will raise this
-bound, and the Sync section will give the new figure.
+The divider takes two quotient bits a cycle. With eight ports (18 places) and
+every place holding a job, a job that is not urgent waits at most 420 cycles
+for its service to start (1 + 8 × 28 + 8 × 20 + 35). Eight Follow_Up jobs and
+a Sync receipt job that arrive together while a rate ratio job has just
+started are answered within 190 cycles of their arrival (1 + 29 + 8 × 20).
+A Sync receipt job that arrives one cycle ahead of eight Follow_Up jobs
+would make the last answer 224 cycles, but the Follow_Up jobs of a Sync wait
+for that Sync's receipt answer, so they can only meet the next Sync's receipt
+job, a whole interval later.
 
 Resets
 ------
