@@ -77,6 +77,12 @@ module omp_ts_regs_port
   logic [NumCounters-1:0] counter_clear;
   logic [NumCounters-1:0][DataWidth-1:0] counts;
 
+  // The counter read indexes a full power of two, so no read passes the end
+  localparam int unsigned CounterSlots = 32;
+  logic [CounterSlots-1:0][DataWidth-1:0] count_slots;
+
+  assign count_slots = {{(CounterSlots - NumCounters) {DataWidth'(0)}}, counts};
+
   // Value checks
   assign port_ctrl_write = port_ctrl_reg_t'(wdata_i & PortCtrlMask);
   assign refused = index_i == IdxPortCtrl && (port_ctrl_write.speed == SpeedRefused ||
@@ -191,7 +197,8 @@ module omp_ts_regs_port
       IdxLinkDelayHi:
       rdata_o = DataWidth'(delay_latched_q ? delay_hi_q :
                                              pdelay_info_i.mean_link_delay[DelayWidth-1:DataWidth]);
-      [IdxCounters : IdxCounters + IndexWidth'(NumCounters - 1)]: rdata_o = counts[index_i[4:0]];
+      [IdxCounters : IdxCounters + IndexWidth'(NumCounters - 1)]:
+      rdata_o = count_slots[index_i[4:0]];
       default: hit_o = 1'b0;
     endcase
   end
