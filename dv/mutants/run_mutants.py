@@ -121,6 +121,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", type=Path, required=True)
     parser.add_argument("--all", action="store_true", help="every row, not only units in CI")
+    parser.add_argument("--unit", action="append", default=[], help="only the rows of this unit")
     parser.add_argument("--jobs", type=int, default=int(os.environ.get("MUTANT_JOBS", "4")))
     args = parser.parse_args()
 
@@ -130,6 +131,8 @@ def main():
     ci_units = set((HERE / "ci_units.txt").read_text().split())
     if not args.all:
         rows = [row for row in rows if row["unit"] in ci_units]
+    if args.unit:
+        rows = [row for row in rows if row["unit"] in args.unit]
     if not rows:
         sys.exit("no mutants selected")
     args.build.mkdir(parents=True, exist_ok=True)
