@@ -5,9 +5,9 @@ task automatic run_model_test(input string name, output bit found);
   if (test_name_is(name, "model_stamp_slot_change")) model_stamp_slot_change_test();
   else if (test_name_is(name, "model_two_resp_fu_first")) model_two_resp_fu_first_test();
   else if (test_name_is(name, "model_two_resp_both")) model_two_resp_both_test();
-  else if (test_name_is(name, "model_both_timeouts")) model_both_timeouts_test();
   else if (test_name_is(name, "model_stale_ratio")) model_stale_ratio_test();
   else if (test_name_is(name, "model_restart_after_complete")) model_restart_after_complete_test();
+  else if (test_name_is(name, "model_both_timeouts")) model_both_timeouts_test();
   else found = 1'b0;
 endtask
 
@@ -26,222 +26,15 @@ function automatic ts_frame model_arrival(input int c, input int p, input logic 
   return null;
 endfunction
 
-function automatic logic [15:0] model_last_done(input int c, input int p);
-  if (err_done_seq[c][p].size() == 0) return 16'hDEAD;
-  return err_done_seq[c][p][err_done_seq[c][p].size()-1];
+// The exchange was the last to complete when the model was last advanced
+function automatic bit model_last_done(input int c, input int p, input logic [15:0] seq_id);
+  if (err_done_seq[c][p].size() == 0) return 1'b0;
+  return err_done_seq[c][p][err_done_seq[c][p].size()-1] == seq_id;
 endfunction
 
 task automatic model_counter(input int c, input int p, input ts_counter_e counter,
                              output logic [31:0] value);
   reg_read(c, counter_addr(p, counter), value);
-endtask
-
-// Second responder: its Pdelay_Resp is lost and its follow-up arrives
-// between the real Pdelay_Resp and the real follow-up
-
-task automatic model_two_resp_fu_first_test();
-  logic [31:0] baseline[NumCounters];
-
-  err_pair_bring_up(-14);
-  err_run_intervals(3);
-  err_check_all();
-  baseline = err_seen_count[0][0];
-
-  for (int round = 0; round < 3; round++) begin
-    ts_frame request;
-    ts_frame response;
-    ts_frame scripted;
-    ts_frame real_follow_up;
-    logic [15:0] seq_id;
-    err_wait_request(0, 0, request);
-    seq_id = request.ptp.seq_id;
-    err_wait_sent(1, 0, MsgPdelayResp, seq_id, response);
-    tb_check(response != null, $sformatf("core 1 sent no Pdelay_Resp %0d", seq_id));
-    err_send_message(0, 0, err_response(0, 0, MsgPdelayRespFollowUp, seq_id));
-    wait_us(6.0);
-    err_wait_quiet(0, 0, 1.0);
-    err_checkpoint(0, 0);
-
-    // Arrival order at core 0
-    scripted = model_arrival(0, 0, MsgPdelayRespFollowUp, seq_id, ErrScriptedClock);
-    real_follow_up = model_arrival(0, 0, MsgPdelayRespFollowUp, seq_id, core_clock_id(1));
-    tb_check(scripted != null && real_follow_up != null && scripted.end_cycle < real_follow_up.end_cycle,
-             $sformatf("exchange %0d: the second responder's follow-up did not arrive first", seq_id));
-
-    // The result is the exchange's, taken with the first responder's t3
-    tb_check(err_done(0, 0, seq_id) && model_last_done(0, 0) == seq_id, $sformatf(
-             "exchange %0d did not complete, or was not the last one at the check", seq_id));
-    if (real_follow_up != null) begin
-      tb_check(err_model[0][0].last_t3 == omp_ts_ref_pkg::message_units(real_follow_up.ptp), $sformatf(
-               "exchange %0d: the model's t3 is not that of core 1", seq_id));
-    end
-    tb_check(err_seen_status[0][0][2:0] == 3'b111, $sformatf(
-             "exchange %0d: PD_STATUS flags %03b, expected 111", seq_id, err_seen_status[0][0][2:0]));
-    err_expect_delta(baseline, 0, 0, CntPdNoMatch, round + 1, "after the second responder's follow-up");
-    err_expect_delta(baseline, 0, 0, CntPdMultiple, 0, "after the second responder's follow-up");
-    err_expect_delta(baseline, 0, 0, CntPdLost, 0, "after the second responder's follow-up");
-  end
-
-  err_run_intervals(2);
-  err_check_all();
-  err_finish();
-  tb_check(err_model[0][0].as_capable && err_model[1][0].as_capable, "a port is not asCapable at the end");
-  if (err_truth_samples != 0) measure("model_fu_first_delay_error", err_delay_error_max, "ns", ErrDelayTarget);
-endtask
-
-// Second responder: both Pdelay_Resps arrive ahead of the follow-up
-
-task automatic model_two_resp_both_test();
-  logic [31:0] baseline[NumCounters];
-
-  err_pair_bring_up(-14);
-  err_run_intervals(3);
-  err_check_all();
-
-  for (int round = 0; round < 2; round++) begin
-    ts_frame request;
-    ts_frame response;
-    ts_frame scripted;
-    ts_frame real_response;
-    ts_frame real_follow_up;
-    logic [15:0] seq_id;
-    baseline = err_seen_count[0][0];
-    err_wait_request(0, 0, request);
-    seq_id = request.ptp.seq_id;
-    err_wait_sent(1, 0, MsgPdelayResp, seq_id, response);
-    tb_check(response != null, $sformatf("core 1 sent no Pdelay_Resp %0d", seq_id));
-    err_send_message(0, 0, err_response(0, 0, MsgPdelayResp, seq_id));
-    wait_us(6.0);
-    err_wait_quiet(0, 0, 1.0);
-    err_checkpoint(0, 0);
-
-    real_response = model_arrival(0, 0, MsgPdelayResp, seq_id, core_clock_id(1));
-    scripted = model_arrival(0, 0, MsgPdelayResp, seq_id, ErrScriptedClock);
-    real_follow_up = model_arrival(0, 0, MsgPdelayRespFollowUp, seq_id, core_clock_id(1));
-    tb_check(real_response != null && scripted != null && real_follow_up != null &&
-             real_response.end_cycle < scripted.end_cycle && scripted.end_cycle < real_follow_up.end_cycle,
-             $sformatf("exchange %0d: the second Pdelay_Resp did not arrive between the real pair", seq_id));
-    tb_check(!err_done(0, 0, seq_id), $sformatf("exchange %0d with two responses gave a result", seq_id));
-    tb_check(err_seen_status[0][0][0] == 1'b0, $sformatf(
-             "exchange %0d: still asCapable after two responses (PD_STATUS 0x%08h)", seq_id,
-             err_seen_status[0][0]));
-    err_expect_delta(baseline, 0, 0, CntPdMultiple, 1, "after two responses");
-    err_expect_delta(baseline, 0, 0, CntPdLost, 0, "after two responses");
-
-    // The next exchange starts without counting this one as lost
-    err_wait_request(0, 0, request);
-    tb_check(request.ptp.seq_id == seq_id + 16'd1, $sformatf("exchange %0d followed by %0d", seq_id,
-                                                             request.ptp.seq_id));
-    wait_us(6.0);
-    err_wait_quiet(0, 0, 1.0);
-    err_checkpoint(0, 0);
-    err_expect_delta(baseline, 0, 0, CntPdLost, 0, "after the next start");
-    err_expect_delta(baseline, 0, 0, CntPdMultiple, 1, "after the next start");
-    tb_check(err_seen_status[0][0][31:16] == 16'd0, $sformatf(
-             "lost count %0d after the exchange with two responses", err_seen_status[0][0][31:16]));
-    tb_check(err_done(0, 0, seq_id + 16'd1) && err_seen_status[0][0][2:0] == 3'b111, $sformatf(
-             "exchange %0d: completed %0b, PD_STATUS flags %03b, expected 111", seq_id + 16'd1,
-             err_done(0, 0, seq_id + 16'd1), err_seen_status[0][0][2:0]));
-  end
-
-  err_run_intervals(2);
-  err_check_all();
-  err_finish();
-  tb_check(err_model[0][0].as_capable && err_model[1][0].as_capable, "a port is not asCapable at the end");
-endtask
-
-// Both time-outs of a port on one tick: the initiator's request and the
-// responder's Pdelay_Resp get no egress stamp, and EGRESS_TIMEOUT puts the
-// responder's time-out on the tick that starts the initiator's next exchange
-
-task automatic model_both_timeouts_test();
-  int unsigned rounds;
-  int unsigned attempts;
-  longint interval_ticks;
-
-  err_pair_bring_up(-13);
-  interval_ticks = longint'(1) << (16 + err_log_interval);
-  err_run_intervals(2);
-  err_check_all();
-  rounds = 0;
-  attempts = 0;
-
-  while (rounds < 2 && attempts < 6) begin
-    int fault;
-    logic [15:0] req_seq;
-    logic [15:0] resp_seq;
-    longint req_offer;
-    longint resp_offer;
-    longint k0;
-    longint k1;
-    longint release_cycle;
-    longint start_cycle;
-    longint egress_ticks;
-    logic [31:0] timeouts_before;
-    logic [31:0] timeouts_after;
-    logic [31:0] lost_before;
-    logic [31:0] lost_after;
-    ts_frame arrival;
-    bit usable;
-    attempts++;
-    fault = (rounds == 0) ? ErrFaultDrop : ErrFaultPreempt;
-
-    // Core 0's request of this interval never gets its stamp
-    err_egress_fault(0, 0, fault, MsgPdelayReq, 0, req_seq, req_offer);
-    k0 = floor_div(req_offer - err_tick_offer[0] + longint'(CoreCfg.tick_cycles) / 2, CoreCfg.tick_cycles);
-    start_cycle = err_aligned(0, k0 + interval_ticks);
-
-    // Core 1's next request, far enough from a tick to place the take
-    err_wait_arrival(0, 0, MsgPdelayReq, arrival);
-    release_cycle = arrival.end_cycle + RxReleaseCycles;
-    k1 = floor_div(release_cycle + 64 + ErrTickWindow - err_tick_offer[0], CoreCfg.tick_cycles) + 1;
-    egress_ticks = k0 + interval_ticks - k1 + 1;
-    usable = err_aligned(0, k1 - 1) - 1 < release_cycle && release_cycle > err_aligned(0, k0) + 100 &&
-        egress_ticks >= 1 && egress_ticks <= 255 && release_cycle + 200 < start_cycle;
-    $display("round %0d: request %0d offered in cycle %0d (tick %0d), core 1's request released in cycle %0d, first tick after its take %0d, time-out %0d ticks",
-             rounds, req_seq, req_offer, k0, release_cycle, k1, egress_ticks);
-    if (!usable) begin
-      $display("round %0d: core 1's request too near a tick, tried again", rounds);
-      err_run_intervals(2);
-      err_check_all();
-      continue;
-    end
-
-    // The time-out is set before the take, and the Pdelay_Resp gets no stamp
-    fork
-      err_timeout_write(0, int'(egress_ticks));
-      err_egress_fault(0, 0, fault, MsgPdelayResp, 0, resp_seq, resp_offer);
-    join
-    tb_check(resp_offer >= release_cycle && resp_seq == arrival.ptp.seq_id, $sformatf(
-             "round %0d: Pdelay_Resp %0d offered in cycle %0d, expected the answer to %0d", rounds,
-             resp_seq, resp_offer, arrival.ptp.seq_id));
-
-    // Both counts fall on the start tick
-    wait_until_edge(0, start_cycle - 400);
-    model_counter(0, 0, CntPdEgressTimeout, timeouts_before);
-    model_counter(0, 0, CntPdLost, lost_before);
-    wait_until_edge(0, start_cycle + 200);
-    model_counter(0, 0, CntPdEgressTimeout, timeouts_after);
-    model_counter(0, 0, CntPdLost, lost_after);
-    $display("round %0d: PD_EGRESS_TIMEOUT %0d to %0d and PD_LOST %0d to %0d across the tick before cycle %0d",
-             rounds, timeouts_before, timeouts_after, lost_before, lost_after, start_cycle);
-    tb_check(timeouts_after - timeouts_before == 2, $sformatf(
-             "round %0d: PD_EGRESS_TIMEOUT went up by %0d on the tick of both time-outs, expected 2",
-             rounds, timeouts_after - timeouts_before));
-    tb_check(lost_after - lost_before == 1, $sformatf(
-             "round %0d: PD_LOST went up by %0d on that tick, expected 1", rounds, lost_after - lost_before));
-
-    err_timeout_write(0, ErrEgressTimeout);
-    err_run_intervals(2);
-    err_check_all();
-    rounds++;
-  end
-  tb_check(rounds == 2, $sformatf("only %0d of 2 rounds could be placed in %0d tries", rounds, attempts));
-
-  err_run_intervals(1);
-  err_check_all();
-  err_finish();
-  tb_check(err_model[0][0].as_capable && err_model[1][0].as_capable, "a port is not asCapable at the end");
 endtask
 
 // The follow-up of a port's own exchange on its receive XGMII
@@ -253,141 +46,6 @@ task automatic model_wait_own_follow_up(input int c, input int p, output ts_fram
         follow_up.ptp.requesting_port != 16'(p + 1)) begin
       follow_up = null;
     end
-  end
-endtask
-
-// A change of role while the rate ratio job is out, and back before its
-// answer. Neither result of the exchange may show.
-
-task automatic model_stale_ratio_test();
-  omp_ts_role_e away[2];
-  omp_speed_e speed;
-
-  err_pair_bring_up(-14);
-  speed = port_speed[0][0];
-  err_run_intervals(3);
-  err_check_all();
-  tb_check(err_seen_status[0][0][2:0] == 3'b111, "core 0 port 0 has no ratio before the changes");
-  away = '{RoleSlave, RolePassive};
-
-  foreach (away[i]) begin
-    ts_frame follow_up;
-    longint completion;
-    longint leave_cycle;
-    longint back_cycle;
-    logic [31:0] baseline[NumCounters];
-    baseline = err_seen_count[0][0];
-    model_wait_own_follow_up(0, 0, follow_up);
-    completion = follow_up.end_cycle + RxReleaseCycles;
-
-    // The ratio job starts a few cycles after the completion and answers
-    // 45 cycles into its service
-    wait_until_edge(0, completion + 7);
-    err_port_write(0, 0, away[i], speed, 1'b0, leave_cycle);
-    err_port_write(0, 0, RoleMaster, speed, 1'b0, back_cycle);
-    $display("core 0 port 0: exchange %0d complete in cycle %0d, role %0d from cycle %0d, Master again from %0d",
-             follow_up.ptp.seq_id, completion, away[i], leave_cycle, back_cycle);
-    tb_check(leave_cycle >= completion + 8 && back_cycle <= completion + 2 + 45, $sformatf(
-             "changes in cycles %0d and %0d are not inside the ratio job of the completion in cycle %0d",
-             leave_cycle, back_cycle, completion));
-
-    // Flags clear until two new exchanges have completed
-    err_after_change(0, 0, 1'b1);
-    err_expect_delta(baseline, 0, 0, CntPdNrrRange, 0, "after the changes");
-  end
-
-  err_run_intervals(2);
-  err_check_all();
-  err_finish();
-  tb_check(err_change_checks[0][0] >= 2, $sformatf("the state right after a change was compared %0d times",
-                                                   err_change_checks[0][0]));
-  tb_check(err_model[0][0].as_capable && err_model[1][0].as_capable, "a port is not asCapable at the end");
-endtask
-
-// Two ports of core 0 complete their exchanges about 30 cycles apart, so
-// port 1 completes while port 0's ratio job holds the arithmetic unit.
-// Port 1 then changes role before its own answer. Both ports send on every
-// tick, so that port 1 is back in step with port 0 right after its change.
-
-task automatic model_restart_after_complete_test();
-  longint delay_fs;
-  omp_speed_e speed;
-  int unsigned rounds;
-  int unsigned attempts;
-
-  err_log_interval = -16;
-  num_cores = 2;
-  queue_delay_max_ns = 0;
-  delay_fs = err_random_delay_fs();
-  for (int p = 0; p < 2; p++) begin
-    longint link_fs;
-    link_fs = delay_fs + longint'(p) * 30_000_000;
-    void'(err_join(0, p, 1, p, link_fs, link_fs));
-    err_active[0][p] = 1'b1;
-    err_active[1][p] = 1'b1;
-    err_truth[0][p] = 1'b1;
-    err_truth[1][p] = 1'b1;
-  end
-  err_bring_up();
-  speed = port_speed[0][1];
-  err_run_intervals(3);
-  err_check_all();
-  rounds = 0;
-  attempts = 0;
-
-  while (rounds < 2 && attempts < 6) begin
-    ts_frame first;
-    ts_frame second;
-    longint first_done;
-    longint second_done;
-    longint effect_cycle;
-    omp_ts_role_e role;
-    attempts++;
-
-    // Both ports start on the same tick
-    model_wait_own_follow_up(0, 1, second);
-    first = null;
-    for (int i = rx_frames[0][0].size() - 1; i >= 0 && first == null; i--) begin
-      ts_frame frame;
-      frame = rx_frames[0][0][i];
-      if (frame.end_cycle < second.end_cycle - 400) break;
-      if (frame.is_type(MsgPdelayRespFollowUp) && frame.ptp.requesting_clock == core_clock_id(0)) first = frame;
-    end
-    first_done = (first == null) ? -NeverCycle : first.end_cycle + RxReleaseCycles;
-    second_done = second.end_cycle + RxReleaseCycles;
-    if (second_done - first_done < 6 || second_done - first_done > 40) begin
-      $display("port 1's exchange %0d completes %0d cycles after port 0's, tried again", second.ptp.seq_id,
-               (first == null) ? -1 : second_done - first_done);
-      continue;
-    end
-
-    // The job of port 0 entered service within a few cycles of its
-    // completion and takes 45, and port 1's waits behind it
-    wait_until_edge(0, second_done + 4);
-    role = (rounds == 0) ? RolePassive : RoleMaster;
-    err_port_write(0, 1, role, speed, 1'b0, effect_cycle);
-    $display("core 0: exchange %0d complete on port 0 in cycle %0d and on port 1 in cycle %0d, port 1 role %0d from cycle %0d",
-             second.ptp.seq_id, first_done, second_done, role, effect_cycle);
-    tb_check(effect_cycle > second_done && effect_cycle < first_done + 2 + 45, $sformatf(
-             "the change in cycle %0d is not between port 1's completion in cycle %0d and port 0's answer",
-             effect_cycle, second_done));
-    err_after_change(0, 1, 1'b1);
-    err_checkpoint(0, 0);
-    tb_check(err_seen_status[0][0][2:0] == 3'b111, $sformatf(
-             "core 0 port 0: PD_STATUS flags %03b beside port 1's change, expected 111",
-             err_seen_status[0][0][2:0]));
-    rounds++;
-  end
-  tb_check(rounds == 2, $sformatf("only %0d of 2 rounds could be placed in %0d tries", rounds, attempts));
-
-  err_run_intervals(2);
-  err_check_all();
-  err_finish();
-  tb_check(err_change_checks[0][1] >= 2, $sformatf("the state right after a change was compared %0d times",
-                                                   err_change_checks[0][1]));
-  for (int p = 0; p < 2; p++) begin
-    tb_check(err_model[0][p].as_capable && err_model[1][p].as_capable, $sformatf(
-             "port %0d of a core is not asCapable at the end", p));
   end
 endtask
 
@@ -435,10 +93,10 @@ function automatic ts_frame model_sent(input int c, input int p, input logic [3:
 endfunction
 
 // A stamp that returns after its slot moved on. The initiator's request is
-// held in the port model until its /T/ lies 7 cycles before the offer of
-// the next request, so within the 8 cycles before the tick that starts the
-// next exchange if that tick comes less than 7 cycles ahead of its offer.
-// The stamp then returns after the offer either way, where the model can
+// held in the port model until its /T/ lies 6 or 7 cycles before the offer
+// of the next request, which is inside the 8 cycles before the tick that
+// starts the next exchange as long as that tick leads its offer by less
+// than 6 cycles. Its stamp comes back after the offer, where the model can
 // place it.
 
 task automatic model_slot_tick(input int round);
@@ -478,7 +136,7 @@ task automatic model_slot_tick(input int round);
            (sent == null) ? -1 : sent.end_cycle, end_cycle));
   for (int i = msg_log[0][0].size() - 1; i >= 0; i--) begin
     if (msg_log[0][0][i].is_type(MsgPdelayReq) && msg_log[0][0][i].ptp.seq_id == seq_id + 16'd1) begin
-      $display("round %0d: Pdelay_Req %0d ended in cycle %0d, its stamp returns in cycle %0d, and Pdelay_Req %0d was offered in cycle %0d (aligned tick %0d)",
+      $display("round %0d: Pdelay_Req %0d ended in cycle %0d, its stamp returns in cycle %0d, and Pdelay_Req %0d was offered in cycle %0d (expected %0d)",
                round, seq_id, end_cycle, end_cycle + TxStampCycles, seq_id + 16'd1,
                msg_log[0][0][i].offer_cycle, start_cycle);
       tb_check(msg_log[0][0][i].offer_cycle < end_cycle + TxStampCycles &&
@@ -496,10 +154,10 @@ task automatic model_slot_tick(input int round);
   err_expect_delta(baseline, 0, 0, CntTxUnmatched, 1, "after a stamp that met the next exchange");
   err_expect_delta(baseline, 0, 0, CntPdLost, 1, "after a stamp that met the next exchange");
   err_expect_delta(baseline, 0, 0, CntPdEgressTimeout, 1, "after a stamp that met the next exchange");
-  tb_check(!err_done(0, 0, seq_id) && err_done(0, 0, seq_id + 16'd1) && model_last_done(0, 0) == seq_id + 16'd1,
+  tb_check(!err_done(0, 0, seq_id) && err_done(0, 0, seq_id + 16'd1) && model_last_done(0, 0, seq_id + 16'd1),
            $sformatf("round %0d: exchange %0d completed %0b, exchange %0d completed %0b and was last %0b",
                      round, seq_id, err_done(0, 0, seq_id), seq_id + 16'd1, err_done(0, 0, seq_id + 16'd1),
-                     model_last_done(0, 0) == seq_id + 16'd1));
+                     model_last_done(0, 0, seq_id + 16'd1)));
   if (next_request != null && next_request.ptp.seq_id == seq_id + 16'd1) begin
     tb_check(err_model[0][0].last_t1 == omp_ts_ref_pkg::stamp_units(err_frame_stamp(0, 0, next_request)),
              $sformatf("round %0d: the model's t1 is not that of Pdelay_Req %0d", round, seq_id + 16'd1));
@@ -648,4 +306,365 @@ task automatic model_stamp_slot_change_test();
   err_finish();
   tb_check(err_model[0][0].as_capable && err_model[1][0].as_capable, "a port is not asCapable at the end");
   if (err_truth_samples != 0) measure("model_slot_delay_error", err_delay_error_max, "ns", ErrDelayTarget);
+endtask
+
+// Second responder: its Pdelay_Resp is lost and its follow-up arrives
+// between the real Pdelay_Resp and the real follow-up
+
+task automatic model_two_resp_fu_first_test();
+  logic [31:0] baseline[NumCounters];
+
+  err_pair_bring_up(-14);
+  err_run_intervals(3);
+  err_check_all();
+  baseline = err_seen_count[0][0];
+
+  for (int round = 0; round < 3; round++) begin
+    ts_frame request;
+    ts_frame response;
+    ts_frame scripted;
+    ts_frame real_follow_up;
+    logic [15:0] seq_id;
+    err_wait_request(0, 0, request);
+    seq_id = request.ptp.seq_id;
+    err_wait_sent(1, 0, MsgPdelayResp, seq_id, response);
+    tb_check(response != null, $sformatf("core 1 sent no Pdelay_Resp %0d", seq_id));
+    err_send_message(0, 0, err_response(0, 0, MsgPdelayRespFollowUp, seq_id));
+    wait_us(6.0);
+    err_wait_quiet(0, 0, 1.0);
+    err_checkpoint(0, 0);
+
+    // Arrival order at core 0
+    scripted = model_arrival(0, 0, MsgPdelayRespFollowUp, seq_id, ErrScriptedClock);
+    real_follow_up = model_arrival(0, 0, MsgPdelayRespFollowUp, seq_id, core_clock_id(1));
+    tb_check(scripted != null && real_follow_up != null && scripted.end_cycle < real_follow_up.end_cycle,
+             $sformatf("exchange %0d: the second responder's follow-up did not arrive first", seq_id));
+
+    // The result is the exchange's, taken with the first responder's t3
+    tb_check(err_done(0, 0, seq_id) && model_last_done(0, 0, seq_id), $sformatf(
+             "exchange %0d did not complete, or was not the last one at the check", seq_id));
+    if (real_follow_up != null) begin
+      tb_check(err_model[0][0].last_t3 == omp_ts_ref_pkg::message_units(real_follow_up.ptp), $sformatf(
+               "exchange %0d: the model's t3 is not that of core 1", seq_id));
+    end
+    tb_check(err_seen_status[0][0][2:0] == 3'b111, $sformatf(
+             "exchange %0d: PD_STATUS flags %03b, expected 111", seq_id, err_seen_status[0][0][2:0]));
+    err_expect_delta(baseline, 0, 0, CntPdNoMatch, round + 1, "after the second responder's follow-up");
+    err_expect_delta(baseline, 0, 0, CntPdMultiple, 0, "after the second responder's follow-up");
+    err_expect_delta(baseline, 0, 0, CntPdLost, 0, "after the second responder's follow-up");
+  end
+
+  err_run_intervals(2);
+  err_check_all();
+  err_finish();
+  tb_check(err_model[0][0].as_capable && err_model[1][0].as_capable, "a port is not asCapable at the end");
+  if (err_truth_samples != 0) measure("model_fu_first_delay_error", err_delay_error_max, "ns", ErrDelayTarget);
+endtask
+
+// Second responder: both Pdelay_Resps arrive ahead of the follow-up
+
+task automatic model_two_resp_both_test();
+  logic [31:0] baseline[NumCounters];
+
+  err_pair_bring_up(-14);
+  err_run_intervals(3);
+  err_check_all();
+
+  for (int round = 0; round < 2; round++) begin
+    ts_frame request;
+    ts_frame response;
+    ts_frame scripted;
+    ts_frame real_response;
+    ts_frame real_follow_up;
+    logic [15:0] seq_id;
+    baseline = err_seen_count[0][0];
+    err_wait_request(0, 0, request);
+    seq_id = request.ptp.seq_id;
+    err_wait_sent(1, 0, MsgPdelayResp, seq_id, response);
+    tb_check(response != null, $sformatf("core 1 sent no Pdelay_Resp %0d", seq_id));
+    err_send_message(0, 0, err_response(0, 0, MsgPdelayResp, seq_id));
+    wait_us(6.0);
+    err_wait_quiet(0, 0, 1.0);
+    err_checkpoint(0, 0);
+
+    real_response = model_arrival(0, 0, MsgPdelayResp, seq_id, core_clock_id(1));
+    scripted = model_arrival(0, 0, MsgPdelayResp, seq_id, ErrScriptedClock);
+    real_follow_up = model_arrival(0, 0, MsgPdelayRespFollowUp, seq_id, core_clock_id(1));
+    tb_check(real_response != null && scripted != null && real_follow_up != null &&
+             real_response.end_cycle < scripted.end_cycle && scripted.end_cycle < real_follow_up.end_cycle,
+             $sformatf("exchange %0d: the second Pdelay_Resp did not arrive between the real pair", seq_id));
+    tb_check(!err_done(0, 0, seq_id), $sformatf("exchange %0d with two responses gave a result", seq_id));
+    tb_check(err_seen_status[0][0][0] == 1'b0, $sformatf(
+             "exchange %0d: still asCapable after two responses (PD_STATUS 0x%08h)", seq_id,
+             err_seen_status[0][0]));
+    err_expect_delta(baseline, 0, 0, CntPdMultiple, 1, "after two responses");
+    err_expect_delta(baseline, 0, 0, CntPdLost, 0, "after two responses");
+
+    // The next exchange starts without counting this one as lost
+    err_wait_request(0, 0, request);
+    tb_check(request.ptp.seq_id == seq_id + 16'd1, $sformatf("exchange %0d followed by %0d", seq_id,
+                                                             request.ptp.seq_id));
+    wait_us(6.0);
+    err_wait_quiet(0, 0, 1.0);
+    err_checkpoint(0, 0);
+    err_expect_delta(baseline, 0, 0, CntPdLost, 0, "after the next start");
+    err_expect_delta(baseline, 0, 0, CntPdMultiple, 1, "after the next start");
+    tb_check(err_seen_status[0][0][31:16] == 16'd0, $sformatf(
+             "lost count %0d after the exchange with two responses", err_seen_status[0][0][31:16]));
+    tb_check(err_done(0, 0, seq_id + 16'd1) && err_seen_status[0][0][2:0] == 3'b111, $sformatf(
+             "exchange %0d: completed %0b, PD_STATUS flags %03b, expected 111", seq_id + 16'd1,
+             err_done(0, 0, seq_id + 16'd1), err_seen_status[0][0][2:0]));
+  end
+
+  err_run_intervals(2);
+  err_check_all();
+  err_finish();
+  tb_check(err_model[0][0].as_capable && err_model[1][0].as_capable, "a port is not asCapable at the end");
+endtask
+
+// A change of role while the rate ratio job is out, and back before its
+// answer. Neither result of the exchange may show.
+
+task automatic model_stale_ratio_test();
+  omp_ts_role_e away[2];
+  omp_speed_e speed;
+
+  err_pair_bring_up(-14);
+  speed = port_speed[0][0];
+  err_run_intervals(3);
+  err_check_all();
+  tb_check(err_seen_status[0][0][2:0] == 3'b111, "core 0 port 0 has no ratio before the changes");
+  away = '{RoleSlave, RolePassive};
+
+  foreach (away[i]) begin
+    ts_frame follow_up;
+    longint completion;
+    longint leave_cycle;
+    longint back_cycle;
+    logic [31:0] baseline[NumCounters];
+    baseline = err_seen_count[0][0];
+    model_wait_own_follow_up(0, 0, follow_up);
+    completion = follow_up.end_cycle + RxReleaseCycles;
+
+    // The ratio job starts a few cycles after the completion and answers
+    // 45 cycles into its service
+    wait_until_edge(0, completion + 7);
+    err_port_write(0, 0, away[i], speed, 1'b0, leave_cycle);
+    err_port_write(0, 0, RoleMaster, speed, 1'b0, back_cycle);
+    $display("core 0 port 0: exchange %0d complete in cycle %0d, role %0d from cycle %0d, Master again from %0d",
+             follow_up.ptp.seq_id, completion, away[i], leave_cycle, back_cycle);
+    tb_check(leave_cycle >= completion + 8 && back_cycle <= completion + 2 + 45, $sformatf(
+             "changes in cycles %0d and %0d are not inside the ratio job of the completion in cycle %0d",
+             leave_cycle, back_cycle, completion));
+
+    // Flags clear until two new exchanges have completed
+    err_after_change(0, 0, 1'b1);
+    err_expect_delta(baseline, 0, 0, CntPdNrrRange, 0, "after the changes");
+  end
+
+  err_run_intervals(2);
+  err_check_all();
+  err_finish();
+  tb_check(err_change_checks[0][0] >= 2, $sformatf("the state right after a change was compared %0d times",
+                                                   err_change_checks[0][0]));
+  tb_check(err_model[0][0].as_capable && err_model[1][0].as_capable, "a port is not asCapable at the end");
+endtask
+
+// Two ports of core 0 complete their exchanges about 30 cycles apart, so
+// port 1 completes while port 0's ratio job holds the arithmetic unit.
+// Port 1 then changes role before its own answer. Both ports send on every
+// tick, so that port 1 is back in step with port 0 right after its change.
+
+task automatic model_restart_after_complete_test();
+  longint delay_fs;
+  omp_speed_e speed;
+  int unsigned rounds;
+  int unsigned attempts;
+
+  err_log_interval = -16;
+  num_cores = 2;
+  queue_delay_max_ns = 0;
+  delay_fs = err_random_delay_fs();
+  for (int p = 0; p < 2; p++) begin
+    longint link_fs;
+    link_fs = delay_fs + longint'(p) * 30_000_000;
+    void'(err_join(0, p, 1, p, link_fs, link_fs));
+    err_active[0][p] = 1'b1;
+    err_active[1][p] = 1'b1;
+    err_truth[0][p] = 1'b1;
+    err_truth[1][p] = 1'b1;
+  end
+  err_bring_up();
+  speed = port_speed[0][1];
+  err_run_intervals(3);
+  err_check_all();
+  rounds = 0;
+  attempts = 0;
+
+  while (rounds < 2 && attempts < 6) begin
+    ts_frame first;
+    ts_frame second;
+    longint first_done;
+    longint second_done;
+    longint effect_cycle;
+    omp_ts_role_e role;
+    attempts++;
+
+    // Both ports start on the same tick
+    model_wait_own_follow_up(0, 1, second);
+    first = null;
+    for (int i = rx_frames[0][0].size() - 1; i >= 0 && first == null; i--) begin
+      ts_frame frame;
+      frame = rx_frames[0][0][i];
+      if (frame.end_cycle < second.end_cycle - 400) break;
+      if (frame.is_type(MsgPdelayRespFollowUp) && frame.ptp.requesting_clock == core_clock_id(0)) first = frame;
+    end
+    first_done = (first == null) ? -NeverCycle : first.end_cycle + RxReleaseCycles;
+    second_done = second.end_cycle + RxReleaseCycles;
+    if (second_done - first_done < 6 || second_done - first_done > 40) begin
+      $display("port 1's exchange %0d completes %0d cycles after port 0's, tried again", second.ptp.seq_id,
+               (first == null) ? -1 : second_done - first_done);
+      continue;
+    end
+
+    // The job of port 0 entered service within a few cycles of its
+    // completion and takes 45, and port 1's waits behind it
+    wait_until_edge(0, second_done + 4);
+    role = (rounds == 0) ? RolePassive : RoleMaster;
+    err_port_write(0, 1, role, speed, 1'b0, effect_cycle);
+    $display("core 0: exchange %0d complete on port 0 in cycle %0d and on port 1 in cycle %0d, port 1 role %0d from cycle %0d",
+             second.ptp.seq_id, first_done, second_done, role, effect_cycle);
+    tb_check(effect_cycle > second_done && effect_cycle < first_done + 2 + 45, $sformatf(
+             "the change in cycle %0d is not between port 1's completion in cycle %0d and port 0's answer",
+             effect_cycle, second_done));
+    err_after_change(0, 1, 1'b1);
+    err_checkpoint(0, 0);
+    tb_check(err_seen_status[0][0][2:0] == 3'b111, $sformatf(
+             "core 0 port 0: PD_STATUS flags %03b beside port 1's change, expected 111",
+             err_seen_status[0][0][2:0]));
+    rounds++;
+  end
+  tb_check(rounds == 2, $sformatf("only %0d of 2 rounds could be placed in %0d tries", rounds, attempts));
+
+  err_run_intervals(2);
+  err_check_all();
+  err_finish();
+  tb_check(err_change_checks[0][1] >= 2, $sformatf("the state right after a change was compared %0d times",
+                                                   err_change_checks[0][1]));
+  for (int p = 0; p < 2; p++) begin
+    tb_check(err_model[0][p].as_capable && err_model[1][p].as_capable, $sformatf(
+             "port %0d of a core is not asCapable at the end", p));
+  end
+endtask
+
+// Both time-outs of a port on one tick: the initiator's request and the
+// responder's Pdelay_Resp get no egress stamp, and EGRESS_TIMEOUT puts the
+// responder's time-out on the tick that starts the initiator's next exchange
+
+task automatic model_both_timeouts_test();
+  int unsigned rounds;
+  int unsigned attempts;
+  longint interval_ticks;
+  longint used_ticks[$];
+  bit shifted;
+
+  err_pair_bring_up(-13);
+  interval_ticks = longint'(1) << (16 + err_log_interval);
+  err_run_intervals(2);
+  err_check_all();
+  rounds = 0;
+  attempts = 0;
+
+  while (rounds < 2 && attempts < 6) begin
+    int fault;
+    logic [15:0] req_seq;
+    logic [15:0] resp_seq;
+    longint req_offer;
+    longint resp_offer;
+    longint k0;
+    longint k1;
+    longint release_cycle;
+    longint start_cycle;
+    longint egress_ticks;
+    logic [31:0] timeouts_before;
+    logic [31:0] timeouts_after;
+    logic [31:0] lost_before;
+    logic [31:0] lost_after;
+    ts_frame arrival;
+    bit usable;
+    attempts++;
+    fault = (rounds == 0) ? ErrFaultDrop : ErrFaultPreempt;
+
+    // Core 1 restarts its schedule a few ticks into core 0's interval, so
+    // that the second round needs a shorter time-out than the first
+    if (rounds == 1 && !shifted) begin
+      longint effect_cycle;
+      wait_cycles(1, 3 * CoreCfg.tick_cycles + 1000);
+      err_wait_still(1, 0);
+      err_port_write(1, 0, RolePassive, port_speed[1][0], 1'b0, effect_cycle);
+      err_run_intervals(2);
+      err_check_all();
+      shifted = 1'b1;
+    end
+
+    // Core 0's request of this interval never gets its stamp
+    err_egress_fault(0, 0, fault, MsgPdelayReq, 0, req_seq, req_offer);
+    k0 = floor_div(req_offer - err_tick_offer[0] + longint'(CoreCfg.tick_cycles) / 2, CoreCfg.tick_cycles);
+    start_cycle = err_aligned(0, k0 + interval_ticks);
+
+    // Core 1's next request, far enough from a tick to place the take
+    err_wait_arrival(0, 0, MsgPdelayReq, arrival);
+    release_cycle = arrival.end_cycle + RxReleaseCycles;
+    k1 = floor_div(release_cycle + 64 + ErrTickWindow - err_tick_offer[0], CoreCfg.tick_cycles) + 1;
+    egress_ticks = k0 + interval_ticks - k1 + 1;
+    usable = err_aligned(0, k1 - 1) - 1 < release_cycle && release_cycle > err_aligned(0, k0) + 100 &&
+        egress_ticks >= 1 && egress_ticks <= 255 && release_cycle + 200 < start_cycle;
+    $display("round %0d: request %0d offered in cycle %0d (tick %0d), core 1's request released in cycle %0d, first tick after its take %0d, time-out %0d ticks",
+             rounds, req_seq, req_offer, k0, release_cycle, k1, egress_ticks);
+    if (!usable) begin
+      $display("round %0d: core 1's request too near a tick, tried again", rounds);
+      err_run_intervals(2);
+      err_check_all();
+      continue;
+    end
+
+    // The time-out is set before the take, and the Pdelay_Resp gets no stamp
+    fork
+      err_timeout_write(0, int'(egress_ticks));
+      err_egress_fault(0, 0, fault, MsgPdelayResp, 0, resp_seq, resp_offer);
+    join
+    tb_check(resp_offer >= release_cycle && resp_seq == arrival.ptp.seq_id, $sformatf(
+             "round %0d: Pdelay_Resp %0d offered in cycle %0d, expected the answer to %0d", rounds,
+             resp_seq, resp_offer, arrival.ptp.seq_id));
+
+    // Both counts fall on the start tick
+    wait_until_edge(0, start_cycle - 400);
+    model_counter(0, 0, CntPdEgressTimeout, timeouts_before);
+    model_counter(0, 0, CntPdLost, lost_before);
+    wait_until_edge(0, start_cycle + 200);
+    model_counter(0, 0, CntPdEgressTimeout, timeouts_after);
+    model_counter(0, 0, CntPdLost, lost_after);
+    $display("round %0d: PD_EGRESS_TIMEOUT %0d to %0d and PD_LOST %0d to %0d across the tick before cycle %0d",
+             rounds, timeouts_before, timeouts_after, lost_before, lost_after, start_cycle);
+    tb_check(timeouts_after - timeouts_before == 2, $sformatf(
+             "round %0d: PD_EGRESS_TIMEOUT went up by %0d on the tick of both time-outs, expected 2",
+             rounds, timeouts_after - timeouts_before));
+    tb_check(lost_after - lost_before == 1, $sformatf(
+             "round %0d: PD_LOST went up by %0d on that tick, expected 1", rounds, lost_after - lost_before));
+
+    err_timeout_write(0, ErrEgressTimeout);
+    err_run_intervals(2);
+    err_check_all();
+    used_ticks.push_back(egress_ticks);
+    rounds++;
+  end
+  tb_check(rounds == 2, $sformatf("only %0d of 2 rounds could be placed in %0d tries", rounds, attempts));
+  if (rounds == 2) begin
+    tb_check(used_ticks[0] != used_ticks[1], $sformatf("both rounds used a time-out of %0d ticks", used_ticks[0]));
+  end
+
+  err_run_intervals(1);
+  err_check_all();
+  err_finish();
+  tb_check(err_model[0][0].as_capable && err_model[1][0].as_capable, "a port is not asCapable at the end");
 endtask
