@@ -1596,6 +1596,27 @@ task automatic clock_host_test();
   clock_expect_rate(c, 0, "trim of zero");
   clock_measure_rate(c, rate_cycles / 4, "sync_rate_zero_error_ppm");
 
+  // Whole nanoseconds: a set with no fraction keeps the synchronized fraction
+  // at zero, so a backward step shows any slip of its borrow as a whole
+  // nanosecond on ptp_time_o
+  new_local = 36'h2_0000_0000;
+  apb_write(c, RegLocalIncFrac, new_local[31:0]);
+  clock_rate_write(c, RegLocalIncNs, {28'd0, new_local[35:32]}, setup_cycle);
+  clock_model[c].set_increment(setup_cycle + 6, new_local);
+  clock_local_inc = new_local;
+  clock_find_rate_edge(c, setup_cycle, clock_local_inc, "whole nanosecond increment");
+  staged = regs_time_fine(48'd7, 30'($urandom_range(0, 1000)), 16'd0);
+  clock_stage(c, staged);
+  clock_command(c, 32'd1, staged, "set with no fraction");
+  for (int i = 0; i < 4; i++) begin
+    staged = regs_time_fine(48'd0, 30'($urandom_range(1, 999)), 16'd0);
+    clock_stage(c, staged);
+    clock_command(c, 32'd3, staged, "backward step of whole nanoseconds");
+    wait_cycles(c, 20);
+    clock_capture(c, captured_edge);
+    clock_check_capture(c, captured_edge, "capture after a backward step of whole nanoseconds");
+  end
+
   wait_cycles(c, 100);
   $display("ptp_time_o: %0d cycles checked, %0d held cycles left unchecked", clock_checks,
            clock_held_skipped);
