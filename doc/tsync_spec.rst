@@ -323,7 +323,8 @@ would refuse exactly the links the core is meant for. Then
   meanLinkDelay = ((t4 - t1) × neighborRateRatio - (t3 - t2)) / 2
 
 is computed with the neighborRateRatio in force (1 until the first valid
-one). The result is truncated toward minus infinity in 2^-16 ns.
+one). The result is truncated toward minus infinity in 2^-16 ns and held in
+40 bits signed, a result outside that range taking its nearest end.
 
 An exchange that has not completed when the next one starts counts
 ``PD_LOST``, and so does one whose t1 has not come back by then (which also

@@ -9,6 +9,7 @@ task automatic run_errors_test(input string name, output bit found);
   else if (test_name_is(name, "err_egress_missing")) err_egress_missing_test();
   else if (test_name_is(name, "err_nrr_range_core")) err_nrr_range_core_test();
   else if (test_name_is(name, "err_nrr_range")) err_nrr_range_test();
+  else if (test_name_is(name, "err_delay_negative")) err_delay_negative_test();
   else if (test_name_is(name, "role_changes")) err_role_changes_test();
   else if (test_name_is(name, "speed_change")) err_speed_change_test();
   else if (test_name_is(name, "eight_ports")) err_eight_ports_test();
@@ -1812,6 +1813,7 @@ longint err_script_base[$];
 real err_script_rate[$];
 int err_force_t2[int];
 int err_force_t3[int];
+longint err_t3_shift_units;
 int unsigned err_script_answers;
 
 function automatic longint err_script_units(input longint t_fs);
@@ -1883,7 +1885,7 @@ task automatic err_script_answer(input int c, input int p, input ts_frame reques
   message = err_message(MsgPdelayRespFollowUp, request.ptp.seq_id);
   message.requesting_clock = request.ptp.source_clock;
   message.requesting_port = request.ptp.source_port;
-  err_script_stamp(message, err_script_units(response.send_fs),
+  err_script_stamp(message, err_script_units(response.send_fs) + err_t3_shift_units,
                    err_force_t3.exists(index) ? err_force_t3[index] : -1);
   err_send_message(c, p, message);
   err_script_answers++;
@@ -1988,6 +1990,58 @@ task automatic err_nrr_range_test();
            "PD_STATUS flags %03b at -30 ppm, expected 111", err_seen_status[0][0][2:0]));
   err_finish();
   tb_check(err_script_answers >= 30, $sformatf("the scripted responder answered %0d requests",
+                                               err_script_answers));
+endtask
+
+// Peer delay: a scripted responder whose t3 jumps 20 ms ahead of its t2
+// gives a meanLinkDelay of about -10 ms, past the 40-bit register, which
+// holds the most negative value instead. It is below the threshold, so the
+// port stays asCapable.
+task automatic err_delay_negative_test();
+  real rate_core;
+  logic [31:0] status;
+  logic [31:0] delay_low;
+  logic [31:0] delay_high;
+  int unsigned saturated;
+
+  err_log_interval = -15;
+  num_cores = 1;
+  void'(err_join(0, 0, 0, 1, err_random_delay_fs(), err_random_delay_fs()));
+  err_active[0][0] = 1'b1;
+  err_bring_up();
+  rate_core = omp_ts_ref_pkg::clock_rate(LocalIncReset, clock_model[0].period_fs);
+  err_script_rate_from(now_fs(), rate_core * (1.0 + 60.0e-6) - 1.0);
+  err_t3_shift_units = 0;
+  fork
+    err_script_loop(0, 0);
+  join_none
+  err_run_intervals(6);
+  reg_read(0, port_addr(0, PortPdStatus), status);
+  tb_check(status[2:0] == 3'b111, $sformatf("PD_STATUS flags %03b before the jump, expected 111",
+                                            status[2:0]));
+
+  // t3 20 ms late on every answer from here on
+  err_t3_shift_units = longint'(20_000_000) * 65536;
+  saturated = 0;
+  for (int i = 0; i < 6; i++) begin
+    err_run_intervals(1);
+    reg_read(0, port_addr(0, PortLinkDelayLo), delay_low);
+    reg_read(0, port_addr(0, PortLinkDelayHi), delay_high);
+    reg_read(0, port_addr(0, PortPdStatus), status);
+    if (i >= 2) begin
+      tb_check(delay_low == 32'h0000_0000 && delay_high[7:0] == 8'h80, $sformatf(
+               "LINK_DELAY %02h_%08h after a 20 ms jump of t3, expected the most negative 80_00000000",
+               delay_high[7:0], delay_low));
+      tb_check(status[2] && status[0], $sformatf(
+               "PD_STATUS flags %03b with a negative delay, expected DELAY_VALID and AS_CAPABLE",
+               status[2:0]));
+      saturated++;
+    end
+  end
+  tb_check(saturated == 4, "the saturated delay was checked too few times");
+  $display("negative delay: %0d saturated readings checked, %0d answers", saturated,
+           err_script_answers);
+  tb_check(err_script_answers >= 10, $sformatf("the scripted responder answered %0d requests",
                                                err_script_answers));
 endtask
 
