@@ -27,23 +27,33 @@ synth-%: | $(BUILD)
 
 # The time synchronization core has no macros, so its macro list is empty.
 # TS_SYNTH_TOP and TS_SYNTH_F can name a wrapper that sets another CFG.
-TS_SYN_BUILD  = $(BUILD)/synth_tsync
-TS_SYNTH_TOP ?= omp_tsync
-TS_SYNTH_F   ?= $(TS_RTL_F)
-TS_SYNTH_SDC  = syn/omp_tsync.sdc
-TS_REPORTS    = results cells memories estimate paths ends design_rules summary
+# TS_SYNTH_WRAP_F lists a wrapper's own files, which are read after
+# TS_SYNTH_F, and synth-tsync-eight takes the core at eight ports that way.
+TS_SYN_BUILD    = $(BUILD)/synth_tsync
+TS_SYNTH_TOP   ?= omp_tsync
+TS_SYNTH_F     ?= $(TS_RTL_F)
+TS_SYNTH_WRAP_F ?=
+TS_SYNTH_SDC    = syn/omp_tsync.sdc
+TS_REPORTS      = results cells memories estimate paths ends design_rules summary
 
-.PHONY: synth-tsync
+.PHONY: synth-tsync synth-tsync-eight
 synth-tsync: | $(BUILD)
 	@dir=$(TS_SYN_BUILD)/$(TS_SYNTH_TOP); rm -rf $$dir; mkdir -p $$dir; rc=0; \
-	gatesyn tools/synth.tcl $(TS_SYNTH_TOP) $(TS_SYNTH_F) /dev/null $(TS_SYNTH_SDC) $$dir \
+	cat $(TS_SYNTH_F) $(TS_SYNTH_WRAP_F) > $$dir/files.f; start=$$(date +%s); \
+	gatesyn tools/synth.tcl $(TS_SYNTH_TOP) $$dir/files.f /dev/null $(TS_SYNTH_SDC) $$dir \
 	  > $$dir/synth.log 2>&1 || { tail -n 20 $$dir/synth.log; rc=1; }; \
+	echo "$$(( $$(date +%s) - start )) s" > $$dir/time.txt; \
 	grep "FLOW-040" $$dir/synth.log || rc=1; \
 	for report in $(TS_REPORTS); do \
 	  test -s $$dir/$$report.txt || { echo "missing report $$dir/$$report.txt"; rc=1; }; done; \
 	for line in "standard cells" "worst setup slack"; do \
 	  grep "^$$line " $$dir/summary.txt 2>/dev/null || { echo "no $$line in the summary"; rc=1; }; done; \
+	echo "registers $$(awk '$$1 == "registers" {print $$2}' $$dir/results.txt), run time $$(cat $$dir/time.txt)"; \
 	exit $$rc
+
+synth-tsync-eight:
+	$(MAKE) --no-print-directory synth-tsync TS_SYNTH_TOP=omp_tsync_eight_ports \
+	  TS_SYNTH_WRAP_F=syn/omp_tsync_eight_ports.f
 
 # The netlist of the whole port as a file, for the gate-level runs
 SYNTH_NETLIST = $(SYN_BUILD)/$(SYNTH_TOP)/$(SYNTH_TOP).v
