@@ -1,0 +1,1 @@
+syn/omp_tsync_eight_ports.sv
