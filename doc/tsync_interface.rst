@@ -200,6 +200,9 @@ PREADY.
 * Counters are 32 bits, read only, and stop at 0xFFFFFFFF. A write of any
   value clears a counter. An event in the first access cycle of the clearing
   write is counted, so the counter then reads 1.
+* A port counter includes an event from the second edge after the event's
+  cycle. A read whose first access cycle directly follows the event does not
+  show it yet.
 * ``IRQ_STATUS`` bits are set by their events and cleared by writing 1. An
   event in the first access cycle of the clearing write leaves the bit set.
 * A read of the low word of ``SYNC_INC``, ``RATE``, ``OFFSET``,

@@ -75,6 +75,8 @@ module omp_ts_regs_port
 
   logic [NumCounters-1:0] counter_events;
   logic [NumCounters-1:0] counter_clear;
+  logic [NumCounters-1:0] counter_events_q;
+  logic [NumCounters-1:0] counter_clear_q;
   logic [NumCounters-1:0][DataWidth-1:0] counts;
 
   // The counter read indexes a full power of two, so no read passes the end
@@ -159,14 +161,28 @@ module omp_ts_regs_port
     end
   end
 
+  // Events and clears reach the counters one cycle late, both together. The
+  // sent events come straight from msg_rsp_i, and the count behind them
+  // missed the clock at eight ports. Delaying the clears as well keeps the
+  // rule for an event in the first access cycle of a clearing write.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counter_events_q <= '0;
+      counter_clear_q  <= '0;
+    end else begin
+      counter_events_q <= counter_events;
+      counter_clear_q  <= counter_clear;
+    end
+  end
+
   omp_regs_counters #(
       .Count(NumCounters),
       .Width(DataWidth)
   ) u_counters (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .event_i(counter_events),
-      .clear_i(counter_clear),
+      .event_i(counter_events_q),
+      .clear_i(counter_clear_q),
       .value_o(counts)
   );
 
