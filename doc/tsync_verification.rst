@@ -76,8 +76,57 @@ Proofs
 The proofs of the core are in ``dv/formal/tsync`` and run under
 ``make formal`` with the port's.
 
+Synthesis
+---------
+
+The core is synthesized alone at the slow corner of ASAP7 against the
+constraints in ``syn/omp_tsync.sdc`` (533 MHz). ``make synth-tsync`` takes the
+default configuration of four ports. ``make synth-tsync-eight`` takes the same
+core at eight ports through a wrapper in ``syn/`` that sets ``num_ports`` and
+nothing else, and which is not part of the core's file list. The run time is
+the wall time of the run on the shared machine, so it varies with the load.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Configuration
+     - Cells
+     - Flops
+     - Worst setup slack
+     - Run time
+   * - Four ports (``make synth-tsync``)
+     - 178,696
+     - 45,179
+     - +138.4 ps
+     - 78 s
+   * - Eight ports (``make synth-tsync-eight``)
+     - 318,669
+     - 80,776
+     - +40.2 ps
+     - 176 s
+
+At four ports the worst endpoints are the remainder bits of the divider
+(``u_arith.u_div.rem_q``, +138.4 ps and up). At eight ports they are the top
+bits of the timestamp adders in the taps (``u_stamp.u_add.stamp_o``, +40.2 ps
+at port 4's transmit tap), ahead of the synchronized clock's step candidate
+(``u_clock.u_sync.cand_ns_q``, +102.0 ps) and the multiplier's sum
+(``u_arith.u_mul.sum_q``, +107.4 ps). These are figures of synthesis alone,
+with an ideal clock, wire loads estimated from fan-out and the reset trees not
+yet buffered, so layout will take part of the margin. The estimate of the
+layout that synthesis prints (wires, clock tree and port buffers) meets the
+clock by 58 ps at four ports and by 54 ps at eight.
+
+The rate ratio windows are 1,504 flops a port, 6,016 of the flops at four
+ports and 12,032 at eight. They are counted by their register names
+(``window_t3_q``, ``window_t4_q``) in the netlist.
+
+Before the port counters took their events a cycle late, the eight-port run
+missed the clock by 4.5 ps from ``msg_rsp_i`` through a sent-frame event into
+its 32-bit count.
+
 Not yet measured
 ----------------
 
 Line and branch coverage of the core under Verilator is not yet part of
-``make coverage``, so no coverage figure is given for it.
+``make coverage``, so no coverage figure is given for it. The core has not
+been laid out, and no equivalence check of its netlist has been run.
