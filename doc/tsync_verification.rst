@@ -84,7 +84,8 @@ constraints in ``syn/omp_tsync.sdc`` (533 MHz). ``make synth-tsync`` takes the
 default configuration of four ports. ``make synth-tsync-eight`` takes the same
 core at eight ports through a wrapper in ``syn/`` that sets ``num_ports`` and
 nothing else, and which is not part of the core's file list. The run time is
-the wall time of the run on the shared machine, so it varies with the load.
+the wall time of two runs of each on the shared machine, which gave the same
+netlist and figures, and it varies with the load.
 
 .. list-table::
    :header-rows: 1
@@ -98,12 +99,12 @@ the wall time of the run on the shared machine, so it varies with the load.
      - 178,696
      - 45,179
      - +138.4 ps
-     - 78 s
+     - 78 to 105 s
    * - Eight ports (``make synth-tsync-eight``)
      - 318,669
      - 80,776
      - +40.2 ps
-     - 176 s
+     - 148 to 176 s
 
 At four ports the worst endpoints are the remainder bits of the divider
 (``u_arith.u_div.rem_q``, +138.4 ps and up). At eight ports they are the top
