@@ -1669,9 +1669,29 @@ endfunction
 task automatic sy_scenario_step(input int unsigned k);
   case (sy_scenario)
     "lost_fu": begin
+      // At the third loss the next two Syncs and their Follow_Ups are
+      // dropped as well, so the waiting Sync is not replaced and runs into
+      // its Follow_Up time-out
       if (k == 40 || k == 46 || k == 52) begin
-        links[sy_link_of[1][0]].drop_next(sy_dir_to[1][0], int'(MsgFollowUp));
+        ts_link link;
+        int dir;
+        int unsigned dropped;
+        link = links[sy_link_of[1][0]];
+        dir = sy_dir_to[1][0];
+        dropped = link.faults[dir].dropped;
+        link.drop_next(dir, int'(MsgFollowUp));
         sy_faults++;
+        if (k == 52) begin
+          repeat (2 * sy_interval_cycles) begin
+            if (link.faults[dir].dropped != dropped) break;
+            wait_edge(0);
+          end
+          repeat (2) begin
+            link.drop_next(dir, int'(MsgSync));
+            link.drop_next(dir, int'(MsgFollowUp));
+          end
+          sy_faults += 4;
+        end
       end
     end
     "wrong_fu": begin
@@ -2028,6 +2048,10 @@ endtask
 task automatic sy_fault_test(input string scenario);
   bit ready;
   sy_chain_setup(Speed10G, -16);
+
+  // The last loss leaves four intervals between two results, which must not
+  // reach the Sync receipt time-out
+  if (scenario == "lost_fu") sy_servo_setup.sync_timeout = 6;
   sy_chain_start(ready);
   sy_faults = 0;
   if (ready) begin
@@ -2037,12 +2061,20 @@ task automatic sy_fault_test(input string scenario);
   sy_finish();
   if (!ready) return;
   if (scenario == "lost_fu") begin
-    tb_check(links[sy_link_of[1][0]].faults[sy_dir_to[1][0]].dropped == 3, $sformatf(
-             "the link dropped %0d Follow_Ups, expected 3", links[sy_link_of[1][0]].faults[sy_dir_to[1][0]].dropped));
+    tb_check(links[sy_link_of[1][0]].faults[sy_dir_to[1][0]].dropped == sy_faults, $sformatf(
+             "the link dropped %0d frames, expected %0d",
+             links[sy_link_of[1][0]].faults[sy_dir_to[1][0]].dropped, sy_faults));
     tb_check(sy_syncs[1].size() >= sy_taken[1].size() + 3, $sformatf(
              "bridge: %0d Slave Syncs and %0d results, expected 3 Syncs without a result", sy_syncs[1].size(),
              sy_taken[1].size()));
     tb_check(sy_cnt_low[1][0][SyCntFuNoMatch] == 0, "bridge: a dropped Follow_Up left a Follow_Up without its Sync");
+    tb_check(sy_faults == 7, $sformatf("%0d frames set to drop, expected 7", sy_faults));
+    for (int c = 1; c < 3; c++) begin
+      tb_check(sy_cnt_low[c][0][SyCntFuTimeout] >= 1 && sy_counters_seen[c][0][SyCntFuTimeout] >= 1, $sformatf(
+               "core %0d: SYNC_FU_TIMEOUT %0d (model %0d to %0d) after a Sync whose Follow_Up and successor were lost",
+               c, sy_counters_seen[c][0][SyCntFuTimeout], sy_cnt_low[c][0][SyCntFuTimeout],
+               sy_cnt_high[c][0][SyCntFuTimeout]));
+    end
   end else begin
     tb_check(sy_faults == 6, $sformatf("%0d wrong Follow_Ups injected, expected 6", sy_faults));
     tb_check(sy_cnt_low[1][0][SyCntFuNoMatch] == 6, $sformatf(
