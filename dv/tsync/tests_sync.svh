@@ -2,6 +2,8 @@
 task automatic run_sync_test(input string name, output bit found);
   found = 1'b1;
   if (test_name_is(name, "sync_chain_loaded_1g")) sy_chain_test(Speed1G, -13, 1'b1);
+  else if (test_name_is(name, "sync_chain_loaded_2g5")) sy_chain_test(Speed2G5, -13, 1'b1);
+  else if (test_name_is(name, "sync_chain_loaded_10g")) sy_chain_test(Speed10G, -13, 1'b1);
   else if (test_name_is(name, "sync_chain_10g")) sy_chain_test(Speed10G, -16, 1'b0);
   else if (test_name_is(name, "sync_chain_2g5")) sy_chain_test(Speed2G5, -16, 1'b0);
   else if (test_name_is(name, "sync_chain_1g")) sy_chain_test(Speed1G, -16, 1'b0);
@@ -62,6 +64,7 @@ localparam int unsigned SyFollowUpTarget = 256;
 localparam real SyTimeErrorTarget = 0.1;
 localparam int unsigned SyLockTarget = 32;
 localparam int unsigned SySettleIntervals = 64;
+localparam longint SyLongestLinkFs = 1_000_000_000;
 
 // Events are applied this far behind the present, because a message frame
 // is logged only when its last word is taken
@@ -1800,17 +1803,22 @@ endfunction
 // Tests
 
 // Grandmaster (core 0), bridge (core 1: Slave port 0, Master port 1) and end
-// station (core 2: Slave port 0)
-function automatic void sy_chain_topology();
+// station (core 2: Slave port 0). A given delay of the end station's link
+// gives way to a DELAY_NS plusarg.
+function automatic void sy_chain_topology(input longint far_delay_fs);
+  longint delay_fs;
   sy_set_role(0, 0, RoleMaster);
   sy_set_role(1, 0, RoleSlave);
   sy_set_role(1, 1, RoleMaster);
   sy_set_role(2, 0, RoleSlave);
   sy_join(0, 0, 1, 0, sy_random_delay_fs());
-  sy_join(1, 1, 2, 0, sy_random_delay_fs());
+  delay_fs = sy_random_delay_fs();
+  if (far_delay_fs >= 0 && !$test$plusargs("DELAY_NS=")) delay_fs = far_delay_fs;
+  sy_join(1, 1, 2, 0, delay_fs);
 endfunction
 
-task automatic sy_chain_setup(input omp_speed_e speed, input int log_interval);
+task automatic sy_chain_setup(input omp_speed_e speed, input int log_interval,
+                              input longint far_delay_fs = -1);
   int value;
   sy_reset_state();
   sy_log = log_interval;
@@ -1820,7 +1828,7 @@ task automatic sy_chain_setup(input omp_speed_e speed, input int log_interval);
   sy_default_ppm(60.0, -80.0, 100.0);
   set_all_speeds(speed);
   sy_servo_setup = sy_default_servo(sy_log);
-  sy_chain_topology();
+  sy_chain_topology(far_delay_fs);
 endtask
 
 task automatic sy_chain_start(output bit ready);
@@ -1855,7 +1863,9 @@ endfunction
 task automatic sy_chain_test(input omp_speed_e speed, input int log_interval, input bit loaded);
   bit ready;
   int unsigned intervals;
-  sy_chain_setup(speed, log_interval);
+
+  // The end station's link is at the longest delay of the targets
+  sy_chain_setup(speed, log_interval, SyLongestLinkFs);
 
   // Background frames only on linked ports: a Disabled port has no latency
   // registers set, so the harness cannot stamp its frames
@@ -1872,7 +1882,7 @@ task automatic sy_chain_test(input omp_speed_e speed, input int log_interval, in
   sy_expect_samples(16);
   tb_check(sy_follow_ups >= 2 * (intervals - 8), $sformatf("only %0d Follow_Ups checked in %0d intervals",
                                                           sy_follow_ups, intervals));
-  sy_chain_measures(loaded ? "loaded_1g" : speed_name(speed));
+  sy_chain_measures(loaded ? {"loaded_", speed_name(speed)} : speed_name(speed));
 endtask
 
 // Grandmaster and end station, with the end station's offset at its first
