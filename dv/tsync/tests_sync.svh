@@ -12,7 +12,8 @@ task automatic run_sync_test(input string name, output bit found);
   else if (test_name_is(name, "sync_gm_trim")) sy_gm_trim_test();
   else if (test_name_is(name, "sync_lost_fu")) sy_fault_test("lost_fu");
   else if (test_name_is(name, "sync_wrong_fu")) sy_fault_test("wrong_fu");
-  else if (test_name_is(name, "sync_receipt_timeout")) sy_receipt_timeout_test();
+  else if (test_name_is(name, "sync_receipt_timeout_fu")) sy_receipt_timeout_test(1'b1);
+  else if (test_name_is(name, "sync_receipt_timeout")) sy_receipt_timeout_test(1'b0);
   else if (test_name_is(name, "sync_step_open_sync")) sy_step_open_sync_test();
   else if (test_name_is(name, "sync_eight_ports_fu")) sy_eight_ports_test();
   else found = 1'b0;
@@ -2101,8 +2102,10 @@ endtask
 
 // The grandmaster's link goes down for ten intervals: both other cores
 // reach their Sync receipt time-out and enter holdover, and relock once it
-// is up again. The peer delay allows more lost exchanges than that.
-task automatic sy_receipt_timeout_test();
+// is up again. The peer delay allows more lost exchanges than that. In the
+// second form only the grandmaster's Follow_Ups are lost, so Syncs keep
+// coming to the bridge's Slave port, and its Master ports must still stop.
+task automatic sy_receipt_timeout_test(input bit syncs_arrive);
   bit ready;
   longint down_fs;
   longint up_fs;
@@ -2110,9 +2113,13 @@ task automatic sy_receipt_timeout_test();
   int master_syncs_down;
   int unsigned timeouts_before[NumCores];
   int unsigned irq_before[NumCores];
+  ts_link link;
+  int dir;
   sy_chain_setup(Speed10G, -16);
   sy_allowed_lost = 15;
   sy_chain_start(ready);
+  link = links[sy_link_of[1][0]];
+  dir = sy_dir_to[1][0];
   if (ready) begin
     sy_run(40);
     for (int c = 0; c < NumCores; c++) begin
@@ -2120,28 +2127,40 @@ task automatic sy_receipt_timeout_test();
       irq_before[c] = sy_irq_holdover_seen[c];
     end
     down_fs = now_fs();
-    links[sy_link_of[0][0]].set_down(0, 1'b1);
-    links[sy_link_of[0][0]].set_down(1, 1'b1);
+    if (syncs_arrive) begin
+      repeat (12) link.drop_next(dir, int'(MsgFollowUp));
+    end else begin
+      link.set_down(0, 1'b1);
+      link.set_down(1, 1'b1);
+    end
     sy_run(10);
     up_fs = now_fs();
     sy_disturb(down_fs, up_fs + longint'(SyLockTarget + 2) * sy_interval_cycles * NominalPeriodFs);
-    links[sy_link_of[0][0]].set_down(0, 1'b0);
-    links[sy_link_of[0][0]].set_down(1, 1'b0);
+    if (syncs_arrive) begin
+      link.faults[dir].drop_types.delete();
+    end else begin
+      link.set_down(0, 1'b0);
+      link.set_down(1, 1'b0);
+    end
     sy_run(sy_intervals(60));
   end
   sy_finish();
   if (!ready) return;
-  master_syncs_down = 0;
-  for (int i = 0; i < msg_log[1][1].size(); i++) begin
-    longint t_fs;
-    t_fs = clock_model[1].edge_fs(msg_log[1][1][i].offer_cycle);
-    if (msg_log[1][1][i].is_type(MsgSync) && t_fs > down_fs + 2 * sy_interval_cycles * NominalPeriodFs &&
-        t_fs < up_fs) begin
-      master_syncs_down++;
+  if (syncs_arrive) begin
+    sy_check_master_stop(up_fs);
+  end else begin
+    master_syncs_down = 0;
+    for (int i = 0; i < msg_log[1][1].size(); i++) begin
+      longint t_fs;
+      t_fs = clock_model[1].edge_fs(msg_log[1][1][i].offer_cycle);
+      if (msg_log[1][1][i].is_type(MsgSync) && t_fs > down_fs + 2 * sy_interval_cycles * NominalPeriodFs &&
+          t_fs < up_fs) begin
+        master_syncs_down++;
+      end
     end
+    tb_check(master_syncs_down == 0, $sformatf("the bridge sent %0d Master Syncs while its Slave port heard none",
+                                               master_syncs_down));
   end
-  tb_check(master_syncs_down == 0, $sformatf("the bridge sent %0d Master Syncs while its Slave port heard none",
-                                             master_syncs_down));
   lock_worst = 0;
   for (int c = 1; c < 3; c++) begin
     int lock;
@@ -2156,9 +2175,52 @@ task automatic sy_receipt_timeout_test();
     $display("core %0d: locked %0d Syncs after the link came back", c, lock);
     if (lock > lock_worst) lock_worst = lock;
   end
-  measure("sync_receipt_timeout_relock", real'(lock_worst), "intervals", real'(SyLockTarget));
-  measure("sync_time_error_receipt_timeout", sy_worst_time_error(), "ns", SyTimeErrorTarget);
+  measure({"sync_receipt_timeout", syncs_arrive ? "_fu" : "", "_relock"}, real'(lock_worst), "intervals",
+          real'(SyLockTarget));
+  measure({"sync_time_error_receipt_timeout", syncs_arrive ? "_fu" : ""}, sy_worst_time_error(), "ns",
+          SyTimeErrorTarget);
 endtask
+
+// The bridge's Master Syncs between the time its Sync receipt time-out has
+// surely run out and its first result after the outage, while Slave Syncs
+// still come. There must be none, and they must come back after it.
+function automatic void sy_check_master_stop(input longint up_fs);
+  longint last_before;
+  longint first_after;
+  longint from;
+  int slave_syncs;
+  int stopped;
+  int resumed;
+  last_before = -1;
+  first_after = -1;
+  foreach (sy_syncs[1][i]) begin
+    sy_slave_t record;
+    record = sy_syncs[1][i];
+    if (!record.paired) continue;
+    if (clock_model[1].edge_fs(record.follow_up_cycle) < up_fs) last_before = record.follow_up_cycle;
+    else if (first_after < 0) first_after = record.follow_up_cycle;
+  end
+  tb_check(last_before >= 0 && first_after >= 0, "bridge: no result before or after the outage");
+  if (last_before < 0 || first_after < 0) return;
+  from = last_before + longint'(sy_servo_setup.sync_timeout + 1) * sy_interval_cycles + SyJobCycles;
+  slave_syncs = 0;
+  foreach (sy_syncs[1][i]) begin
+    if (sy_syncs[1][i].release_cycle > from && sy_syncs[1][i].release_cycle < first_after) slave_syncs++;
+  end
+  stopped = 0;
+  resumed = 0;
+  foreach (msg_log[1][1][i]) begin
+    if (!msg_log[1][1][i].is_type(MsgSync)) continue;
+    if (msg_log[1][1][i].offer_cycle > from && msg_log[1][1][i].offer_cycle < first_after) stopped++;
+    if (msg_log[1][1][i].offer_cycle > first_after) resumed++;
+  end
+  $display("bridge: %0d Slave Syncs and %0d Master Syncs from cycle %0d, where the time-out has run out, to the first result after the outage in cycle %0d; %0d Master Syncs after it",
+           slave_syncs, stopped, from, first_after, resumed);
+  tb_check(slave_syncs >= 3, $sformatf("bridge: only %0d Slave Syncs came during its Sync receipt time-out",
+                                       slave_syncs));
+  tb_check(stopped == 0, $sformatf("bridge: %0d Master Syncs sent during its Sync receipt time-out", stopped));
+  tb_check(resumed >= 40, $sformatf("bridge: only %0d Master Syncs after the outage", resumed));
+endfunction
 
 // Scripted grandmaster on core 0's link toward an end station (core 1).
 // Core 0's port is Passive and only runs peer delay, so the script's time
