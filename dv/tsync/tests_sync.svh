@@ -162,7 +162,13 @@ int unsigned sy_probe_next[NumCores];
 int unsigned sy_probe_count[NumCores];
 bit sy_probe_counters;
 
+// Peer delay messages expected on each stream
+ts_ptp_msg sy_pd_expect_resp[NumCores][NumPorts];
+ts_ptp_msg sy_pd_expect_fu[NumCores][NumPorts];
+
 // Results
+int unsigned sy_pd_checked;
+int unsigned sy_pd_errors;
 int unsigned sy_messages_checked;
 int unsigned sy_message_errors;
 int unsigned sy_master_syncs;
@@ -274,6 +280,8 @@ function automatic void sy_reset_state();
       sy_msg_next[c][p] = 0;
       sy_tx_next[c][p] = 0;
       sy_rx_next[c][p] = 0;
+      sy_pd_expect_resp[c][p] = null;
+      sy_pd_expect_fu[c][p] = null;
       for (int k = 0; k < SyNumCounters; k++) begin
         sy_cnt_low[c][p][k] = 0;
         sy_cnt_high[c][p][k] = 0;
@@ -758,7 +766,14 @@ function automatic void sy_apply_rx(input int c, input int p, input ts_frame fra
   if (verdict != omp_ts_ref_pkg::RxRecord) return;
   stamp = omp_ts_ref_pkg::frame_stamp(clock_model[c], frame, cfg_rx_latency[c][p]);
   case (frame.ptp.msg_type)
-    MsgPdelayReq: void'(pd.receive_request(frame.ptp, stamp));
+    MsgPdelayReq: begin
+      if (sy_pd_expect_resp[c][p] != null) begin
+        sy_pd_errors++;
+        tb_fail($sformatf("core %0d port %0d: no Pdelay_Resp for %0d before the next request", c, p,
+                          sy_pd_expect_resp[c][p].seq_id));
+      end
+      sy_pd_expect_resp[c][p] = pd.receive_request(frame.ptp, stamp);
+    end
     MsgPdelayResp: pd.receive_response(frame.ptp, stamp);
     MsgPdelayRespFollowUp: begin
       done_before = pd.exchanges_done;
@@ -781,8 +796,37 @@ function automatic void sy_apply_tx(input int c, input int p, input ts_frame fra
   kind = frame.ptp.msg_type;
   if (kind != MsgPdelayReq && kind != MsgPdelayResp && kind != MsgSync) return;
   stamp = omp_ts_ref_pkg::frame_stamp(clock_model[c], frame, cfg_tx_latency[c][p]);
-  if (kind == MsgSync) sy_master_stamp(c, p, frame, cycle, stamp);
-  else void'(sy_pd[c][p].transmitted(kind, frame.ptp.seq_id, stamp));
+  if (kind == MsgSync) begin
+    sy_master_stamp(c, p, frame, cycle, stamp);
+  end else begin
+    ts_ptp_msg follow_up;
+    follow_up = sy_pd[c][p].transmitted(kind, frame.ptp.seq_id, stamp);
+    if (follow_up == null) return;
+    if (sy_pd_expect_fu[c][p] != null) begin
+      sy_pd_errors++;
+      tb_fail($sformatf("core %0d port %0d: no Pdelay_Resp_Follow_Up for %0d before the next stamp", c, p,
+                        sy_pd_expect_fu[c][p].seq_id));
+    end
+    sy_pd_expect_fu[c][p] = follow_up;
+  end
+endfunction
+
+function automatic void sy_pd_message_check(input int c, input int p, input ts_ptp_msg expected,
+                                            input ts_frame frame);
+  string difference;
+  sy_pd_checked++;
+  tb_check_count++;
+  if (expected == null) begin
+    difference = " nothing expected";
+  end else begin
+    difference = omp_ts_ref_pkg::compare_messages(expected, frame.ptp, frame.bytes);
+  end
+  if (difference == "") return;
+  sy_pd_errors++;
+  if (sy_pd_errors <= ReportLimit) begin
+    tb_fail($sformatf("core %0d port %0d: %s offered in cycle %0d differs (seen/expected):%s", c, p,
+                      frame.ptp.describe(), frame.offer_cycle, difference));
+  end
 endfunction
 
 function automatic void sy_apply_msg(input int c, input int p, input ts_frame frame);
@@ -793,7 +837,15 @@ function automatic void sy_apply_msg(input int c, input int p, input ts_frame fr
   end
   sy_pd[c][p].sent(frame.ptp.msg_type);
   case (frame.ptp.msg_type)
-    MsgPdelayReq: void'(sy_pd[c][p].start_exchange());
+    MsgPdelayReq: sy_pd_message_check(c, p, sy_pd[c][p].start_exchange(), frame);
+    MsgPdelayResp: begin
+      sy_pd_message_check(c, p, sy_pd_expect_resp[c][p], frame);
+      sy_pd_expect_resp[c][p] = null;
+    end
+    MsgPdelayRespFollowUp: begin
+      sy_pd_message_check(c, p, sy_pd_expect_fu[c][p], frame);
+      sy_pd_expect_fu[c][p] = null;
+    end
     MsgSync: sy_master_sync_offered(c, p, frame);
     MsgFollowUp: sy_master_follow_up_offered(c, p, frame);
     default: ;
@@ -1754,6 +1806,7 @@ task automatic sy_finish();
   wait_cycles(0, 2 * sy_interval_cycles + 4 * SyLagCycles);
   $display("Sync path: %0d messages checked, %0d differ, %0d Follow_Ups matched one of several peer delay results",
            sy_messages_checked, sy_message_errors, sy_ambiguous_follow_ups);
+  $display("Peer delay: %0d messages checked, %0d differ or were not expected", sy_pd_checked, sy_pd_errors);
   $display("Sync path: %0d Master Syncs and %0d Follow_Ups timed, worst %0d and %0d cycles; grandmaster Sync spacing off by at most %0d cycles",
            sy_master_syncs, sy_follow_ups, sy_master_sync_latency_max, sy_follow_up_latency_max,
            sy_gm_spacing_worst);
@@ -2337,6 +2390,52 @@ task automatic sy_step_open_sync_test();
   measure("sync_step_open_sync_stale", real'(sy_servo[1].stale), "results", 1.0);
 endtask
 
+// Messages and jobs that the model finds missing at the end of a test, on
+// every port: peer delay exchanges that never completed, Master Syncs
+// without a Follow_Up, Slave Syncs without a result and every Sync unit
+// counter, as the model has it and as last read. The last exchange or Sync
+// of a port may still be open.
+function automatic int unsigned sy_lost_messages();
+  int unsigned lost;
+  lost = sy_pd_errors + sy_message_errors;
+  for (int c = 0; c < num_cores; c++) begin
+    int unsigned unpaired;
+    int unsigned follow_up_jobs;
+    int unsigned exchanges;
+    unpaired = 0;
+    follow_up_jobs = 0;
+    exchanges = 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      sy_pd_t pd;
+      int unsigned syncs;
+      int unsigned follow_ups;
+      if (!sy_port_on[c][p]) continue;
+      pd = sy_pd[c][p];
+      exchanges += pd.exchanges_done;
+      if (pd.exchanges_done + 1 < pd.exchanges_started) lost += pd.exchanges_started - pd.exchanges_done - 1;
+      lost += pd.lost_high;
+      syncs = 0;
+      follow_ups = 0;
+      foreach (msg_log[c][p][i]) begin
+        if (msg_log[c][p][i].is_type(MsgSync)) syncs++;
+        if (msg_log[c][p][i].is_type(MsgFollowUp)) follow_ups++;
+      end
+      follow_up_jobs += follow_ups;
+      if (syncs > follow_ups + 1) lost += syncs - follow_ups - 1;
+      for (int k = 0; k < SyNumCounters; k++) begin
+        lost += (sy_cnt_low[c][p][k] > sy_cnt_high[c][p][k]) ? sy_cnt_low[c][p][k] : sy_cnt_high[c][p][k];
+        lost += sy_counters_seen[c][p][k];
+      end
+    end
+    for (int i = 0; i + 1 < sy_syncs[c].size(); i++) if (!sy_syncs[c][i].paired) unpaired++;
+    lost += unpaired + sy_results_missed[c];
+    if (sy_servo[c] != null) lost += sy_servo[c].stale;
+    $display("core %0d: %0d peer delay exchanges complete, %0d Sync receipt jobs, %0d Follow_Ups sent, %0d Slave Syncs without a result",
+             c, exchanges, sy_taken[c].size(), follow_up_jobs, unpaired);
+  end
+  return lost;
+endfunction
+
 // A bridge with eight ports: Slave port 0 toward the grandmaster, Master
 // ports 1 to 7 toward an end station whose port 0 is Slave and the others
 // Passive. The links to the end station spread the ends of the bridge's
@@ -2377,6 +2476,8 @@ task automatic sy_eight_ports_test();
   if (!ready) return;
   tb_check(sy_follow_ups >= 8 * (intervals - 8), $sformatf(
            "only %0d Follow_Ups timed in %0d intervals", sy_follow_ups, intervals));
+  tb_check(sy_pd_checked != 0 && sy_messages_checked != 0, "no message checked");
+  measure("sync_eight_ports_lost", real'(sy_lost_messages()), "messages or jobs", 0.0);
   measure("sync_eight_ports_follow_up_latency", real'(sy_follow_up_latency_max), "cycles",
           real'(SyFollowUpTarget));
   measure("sync_eight_ports_master_sync_latency", real'(sy_master_sync_latency_max), "cycles",
