@@ -992,6 +992,30 @@ function automatic void expect_stamp(input string prefix, input longint stamp);
                CaptureSubnsTolerance);
 endfunction
 
+// preciseOriginTimestamp of a Follow_Up of the core under test: the
+// grandmaster time of the grandmaster's own Sync, which is this Sync in
+// grandmaster mode and otherwise the Slave Sync that triggered it. Seconds
+// are left out within a nanosecond or two of a second's end.
+function automatic void expect_origin(input ts_frame sync);
+  ts_frame source;
+  longint origin_fs;
+  longint gm_ns;
+  longint ns;
+  origin_fs = sync.medium_fs;
+  if (!dut_grandmaster) begin
+    source = latest_before(rx_frames[CoreDut][DutGmPort], MsgSync, sync.medium_fs);
+    if (source != null) source = find_seq(tx_frames[CoreGm][0], MsgSync, source.ptp.seq_id, source.medium_fs);
+    if (source == null) return;
+    origin_fs = source.medium_fs;
+  end
+  gm_ns = longint'(gm_at_fs(origin_fs) >>> 32);
+  ns = gm_ns % 1_000_000_000;
+  expect_int("ptp.v2.fu.preciseorigintimestamp.nanoseconds", ns, 1.0);
+  if (ns >= 2 && ns < 1_000_000_000 - 2) begin
+    expect_int("ptp.v2.fu.preciseorigintimestamp.seconds", gm_ns / 1_000_000_000);
+  end
+endfunction
+
 // Expected fields of one frame. Sequence numbers start again after a reset
 // of the core under test.
 longint dut_reset_fs = -1;
@@ -1078,6 +1102,7 @@ function automatic void expect_frame(input ts_frame frame, input int side);
         expect_int("ptp.as.fu.cumulativeScaledRateOffset", dut_grandmaster ? 0 :
                    longint'((gm_rate() / local_rate(CoreDut) - 1.0) * 2.0 ** 41),
                    dut_grandmaster ? 0.0 : early ? CaptureEarlyRateTolerance : CaptureRateTolerance);
+        if (settled && sync.medium_fs >= settled_fs) expect_origin(sync);
       end
     end
 
