@@ -1,12 +1,12 @@
 // Sync path tests
 task automatic run_sync_test(input string name, output bit found);
   found = 1'b1;
-  if (test_name_is(name, "sync_chain_loaded_1g")) sy_chain_test(Speed1G, -13, 1'b1);
-  else if (test_name_is(name, "sync_chain_loaded_2g5")) sy_chain_test(Speed2G5, -13, 1'b1);
-  else if (test_name_is(name, "sync_chain_loaded_10g")) sy_chain_test(Speed10G, -13, 1'b1);
-  else if (test_name_is(name, "sync_chain_10g")) sy_chain_test(Speed10G, -16, 1'b0);
-  else if (test_name_is(name, "sync_chain_2g5")) sy_chain_test(Speed2G5, -16, 1'b0);
-  else if (test_name_is(name, "sync_chain_1g")) sy_chain_test(Speed1G, -16, 1'b0);
+  if (test_name_is(name, "sync_chain_loaded_1g")) sy_chain_test(name, Speed1G, -13, 1'b1);
+  else if (test_name_is(name, "sync_chain_loaded_2g5")) sy_chain_test(name, Speed2G5, -13, 1'b1);
+  else if (test_name_is(name, "sync_chain_loaded_10g")) sy_chain_test(name, Speed10G, -13, 1'b1);
+  else if (test_name_is(name, "sync_chain_10g")) sy_chain_test(name, Speed10G, -16, 1'b0);
+  else if (test_name_is(name, "sync_chain_2g5")) sy_chain_test(name, Speed2G5, -16, 1'b0);
+  else if (test_name_is(name, "sync_chain_1g")) sy_chain_test(name, Speed1G, -16, 1'b0);
   else if (test_name_is(name, "sync_lock_offsets")) sy_lock_offsets_test();
   else if (test_name_is(name, "sync_gm_step")) sy_gm_step_test();
   else if (test_name_is(name, "sync_gm_trim")) sy_gm_trim_test();
@@ -1914,7 +1914,8 @@ function automatic void sy_chain_measures(input string suffix);
           real'(SyFollowUpTarget));
 endfunction
 
-task automatic sy_chain_test(input omp_speed_e speed, input int log_interval, input bit loaded);
+task automatic sy_chain_test(input string name, input omp_speed_e speed, input int log_interval,
+                             input bit loaded);
   bit ready;
   int unsigned intervals;
 
@@ -1936,7 +1937,7 @@ task automatic sy_chain_test(input omp_speed_e speed, input int log_interval, in
   sy_expect_samples(16);
   tb_check(sy_follow_ups >= 2 * (intervals - 8), $sformatf("only %0d Follow_Ups checked in %0d intervals",
                                                           sy_follow_ups, intervals));
-  sy_chain_measures(loaded ? {"loaded_", speed_name(speed)} : speed_name(speed));
+  sy_chain_measures(name.substr(11, name.len() - 1));
 endtask
 
 // Grandmaster and end station, with the end station's offset at its first
