@@ -70,6 +70,178 @@ The test lists are ``dv/tests/tsync/list_*.txt`` (``make ts-top``) and
 ``make test``. A test that fails and cannot be fixed at once keeps its place
 with a ``KNOWN`` mark and a reason, and the README lists it.
 
+Sync path
+---------
+
+The Sync tests (``dv/tests/tsync/list_sync.txt``) build a chain of a
+grandmaster, a bridge and an end station, whose oscillators run at +60, -80
+and +100 ppm, or at -100, +100 and -100 ppm in the ``_ppm`` chains. The
+grandmaster's link takes a random delay from 50 ns to 1 us,
+and in the chain tests the end station's link is at exactly 1 us. Each test
+makes core 0 the grandmaster once peer delay is up on every port, and the
+reference model then predicts every Sync and Follow_Up field, every servo
+register and every Sync counter of the other two cores.
+
+We measure the targets as follows. The time error is the distance of a
+core's ``TIME_CAPTURE`` from the grandmaster's time at the same instant,
+sampled after every Follow_Up from the 64th sync interval after the core's
+first usable Sync on, and ``ptp_time_o`` is held to the same bound in every
+cycle, at its resolution of whole nanoseconds. Lock is counted in Syncs, from
+the first usable one (or the first one after a disturbance) to the start of
+the run of offsets that stays within ``LOCK_THRESH``. A Master Sync is timed from its Slave Sync's record to its
+offer on the message stream, and a Follow_Up from the later of its Sync's
+egress stamp and the Slave Follow_Up's record to its offer. Each test prints
+these as ``MEASURE`` lines against their targets and fails above them.
+
+The worst figures of all the Sync tests, from ``make test``, are below.
+Every target is met.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Required
+     - Worst measured
+     - Test
+   * - Time error, 10 Gb/s, 2^-16 s, idle
+     - 0.1 ns
+     - 0.0009 ns
+     - ``sync_chain_10g``
+   * - Time error, 2.5 Gb/s, 2^-16 s, idle
+     - 0.1 ns
+     - 0.0014 ns
+     - ``sync_chain_2g5``
+   * - Time error, 1 Gb/s, 2^-16 s, idle
+     - 0.1 ns
+     - 0.0020 ns
+     - ``sync_chain_1g_ppm``
+   * - Time error, 2^-13 s, full background traffic
+     - 0.1 ns
+     - 0.0020 ns (1 Gb/s), 0.0013 ns (2.5 Gb/s), 0.0009 ns (10 Gb/s)
+     - ``sync_chain_loaded_1g_ppm``, ``sync_chain_loaded_2g5``,
+       ``sync_chain_loaded_10g``
+   * - Lock from the first usable Sync
+     - 32 intervals
+     - 8
+     - ``sync_chain_loaded_1g_ppm``
+   * - Lock from 1 ns below the step threshold
+     - 32 intervals
+     - 8
+     - ``sync_lock_offsets_below``
+   * - Lock from 1 ns above the step threshold
+     - 32 intervals
+     - 1
+     - ``sync_lock_offsets_above``
+   * - Lock from an offset of 1 s
+     - 32 intervals
+     - 1
+     - ``sync_lock_offsets_second``
+   * - Master Sync after its trigger
+     - 64 cycles
+     - 21
+     - ``sync_eight_ports_fu``
+   * - Follow_Up after its trigger, eight ports active
+     - 256 cycles
+     - 232
+     - ``sync_eight_ports_fu``
+   * - Messages and jobs lost, eight ports
+     - none
+     - none
+     - ``sync_eight_ports_fu``
+
+In ``sync_eight_ports_fu`` the bridge has all eight ports in use, Slave port
+0 toward the grandmaster and seven Master ports toward an end station, and
+every port runs peer delay and Sync at 2^-16 s. At the end the test counts
+what the model finds missing: a peer delay exchange that never completed, a
+peer delay message that differs from the model, a Master Sync without its
+Follow_Up, a Slave Sync without a result, a stale result, or any count in the
+Sync counters, in the model or as read from the core. Every peer delay
+message of every Sync test is compared with the peer delay model as well.
+
+The directed cases each relock within the lock target and keep the time
+error target outside the intervals that they disturb on purpose.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Test
+     - What is checked
+   * - Grandmaster steps backward and forward
+     - ``sync_gm_step``
+     - the bridge and the end station step exactly once for each step, with
+       no stale result, and relock within 1 interval
+   * - Grandmaster trim up and down
+     - ``sync_gm_trim``
+     - the Follow_Ups carry the new rate, no core steps, relock within 1
+       interval
+   * - Lost Follow_Up
+     - ``sync_lost_fu``
+     - three losses, the last one with the next two Syncs and Follow_Ups,
+       so that ``SYNC_FU_TIMEOUT`` counts at the bridge and the end station
+   * - Follow_Up with a wrong sequenceId or port identity
+     - ``sync_wrong_fu``
+     - six injected, each counted in ``SYNC_FU_NO_MATCH`` and never paired
+   * - Sync receipt time-out, link down
+     - ``sync_receipt_timeout``
+     - holdover and ``SYNC_TIMEOUT`` at both cores, no Master Syncs, relock
+       after the link comes back
+   * - Sync receipt time-out, Follow_Ups lost
+     - ``sync_receipt_timeout_fu``
+     - Syncs still reach the bridge (7 in the window) but no Master Sync is
+       sent once the time-out has run out, and Master Syncs come back after
+       the first result
+   * - Step while a Sync is open
+     - ``sync_step_open_sync``
+     - the Sync captured before the end station's step is dropped as
+       stale, exactly once, and the step is taken once
+
+The tests of the core with two real ports (``make ts-ports``, also under
+``make test``) run Sync at 2^-16 s with express and preemptable traffic and
+a gate schedule on the synchronized time in each port. A gate change may be
+late by at most three clock periods plus the time error target, since the
+port acts on ``ptp_time_o`` in whole nanoseconds. The worst figures over
+``ts_ports_gate``, ``ts_ports_gate_1g`` and ``ts_ports_gate_gm`` are below.
+In the capture of each test, tshark's reading of every gPTP field, the
+preciseOriginTimestamp of each settled Follow_Up included, matches the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Worst measured
+     - Test
+   * - Time error of a core
+     - 0.1 ns
+     - 0.013 ns
+     - ``ts_ports_gate_1g``
+   * - Follow_Up's time against the grandmaster's
+     - 0.1 ns
+     - 0.0069 ns
+     - ``ts_ports_gate_1g``
+   * - Gate change early
+     - 0.1 ns
+     - 0 ns
+     - all three
+   * - Gate change late
+     - 5.731 ns
+     - 1.878 ns
+     - ``ts_ports_gate_gm``
+
+``ts_ports_first_list`` fails, and keeps its ``KNOWN`` mark: an express
+frame of 1504 bytes starts before the port's first gate list and is still on
+the wire when that list closes its gate.
+
+The servo model holds the integral sum while y is clamped, as the
+specification's Servo section gives, and has no other mode.
+``sync_lock_offsets_below`` starts with y in the clamp, so the held sum is
+compared with ``RATE`` at every result there.
+
+The chains were run at one seed each. The Sync tests have not been run
+under Verilator, which does not yet build the time synchronization core's
+testbench.
+
 Proofs
 ------
 
