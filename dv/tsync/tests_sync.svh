@@ -1,16 +1,19 @@
 // Sync path tests
 task automatic run_sync_test(input string name, output bit found);
   found = 1'b1;
-  if (test_name_is(name, "sync_chain_loaded_1g")) sy_chain_test(Speed1G, -13, 1'b1);
-  else if (test_name_is(name, "sync_chain_10g")) sy_chain_test(Speed10G, -16, 1'b0);
-  else if (test_name_is(name, "sync_chain_2g5")) sy_chain_test(Speed2G5, -16, 1'b0);
-  else if (test_name_is(name, "sync_chain_1g")) sy_chain_test(Speed1G, -16, 1'b0);
+  if (test_name_is(name, "sync_chain_loaded_1g")) sy_chain_test(name, Speed1G, -13, 1'b1);
+  else if (test_name_is(name, "sync_chain_loaded_2g5")) sy_chain_test(name, Speed2G5, -13, 1'b1);
+  else if (test_name_is(name, "sync_chain_loaded_10g")) sy_chain_test(name, Speed10G, -13, 1'b1);
+  else if (test_name_is(name, "sync_chain_10g")) sy_chain_test(name, Speed10G, -16, 1'b0);
+  else if (test_name_is(name, "sync_chain_2g5")) sy_chain_test(name, Speed2G5, -16, 1'b0);
+  else if (test_name_is(name, "sync_chain_1g")) sy_chain_test(name, Speed1G, -16, 1'b0);
   else if (test_name_is(name, "sync_lock_offsets")) sy_lock_offsets_test();
   else if (test_name_is(name, "sync_gm_step")) sy_gm_step_test();
   else if (test_name_is(name, "sync_gm_trim")) sy_gm_trim_test();
   else if (test_name_is(name, "sync_lost_fu")) sy_fault_test("lost_fu");
   else if (test_name_is(name, "sync_wrong_fu")) sy_fault_test("wrong_fu");
-  else if (test_name_is(name, "sync_receipt_timeout")) sy_receipt_timeout_test();
+  else if (test_name_is(name, "sync_receipt_timeout_fu")) sy_receipt_timeout_test(1'b1);
+  else if (test_name_is(name, "sync_receipt_timeout")) sy_receipt_timeout_test(1'b0);
   else if (test_name_is(name, "sync_step_open_sync")) sy_step_open_sync_test();
   else if (test_name_is(name, "sync_eight_ports_fu")) sy_eight_ports_test();
   else found = 1'b0;
@@ -62,6 +65,7 @@ localparam int unsigned SyFollowUpTarget = 256;
 localparam real SyTimeErrorTarget = 0.1;
 localparam int unsigned SyLockTarget = 32;
 localparam int unsigned SySettleIntervals = 64;
+localparam longint SyLongestLinkFs = 1_000_000_000;
 
 // Events are applied this far behind the present, because a message frame
 // is logged only when its last word is taken
@@ -158,7 +162,13 @@ int unsigned sy_probe_next[NumCores];
 int unsigned sy_probe_count[NumCores];
 bit sy_probe_counters;
 
+// Peer delay messages expected on each stream
+ts_ptp_msg sy_pd_expect_resp[NumCores][NumPorts];
+ts_ptp_msg sy_pd_expect_fu[NumCores][NumPorts];
+
 // Results
+int unsigned sy_pd_checked;
+int unsigned sy_pd_errors;
 int unsigned sy_messages_checked;
 int unsigned sy_message_errors;
 int unsigned sy_master_syncs;
@@ -270,6 +280,8 @@ function automatic void sy_reset_state();
       sy_msg_next[c][p] = 0;
       sy_tx_next[c][p] = 0;
       sy_rx_next[c][p] = 0;
+      sy_pd_expect_resp[c][p] = null;
+      sy_pd_expect_fu[c][p] = null;
       for (int k = 0; k < SyNumCounters; k++) begin
         sy_cnt_low[c][p][k] = 0;
         sy_cnt_high[c][p][k] = 0;
@@ -754,7 +766,14 @@ function automatic void sy_apply_rx(input int c, input int p, input ts_frame fra
   if (verdict != omp_ts_ref_pkg::RxRecord) return;
   stamp = omp_ts_ref_pkg::frame_stamp(clock_model[c], frame, cfg_rx_latency[c][p]);
   case (frame.ptp.msg_type)
-    MsgPdelayReq: void'(pd.receive_request(frame.ptp, stamp));
+    MsgPdelayReq: begin
+      if (sy_pd_expect_resp[c][p] != null) begin
+        sy_pd_errors++;
+        tb_fail($sformatf("core %0d port %0d: no Pdelay_Resp for %0d before the next request", c, p,
+                          sy_pd_expect_resp[c][p].seq_id));
+      end
+      sy_pd_expect_resp[c][p] = pd.receive_request(frame.ptp, stamp);
+    end
     MsgPdelayResp: pd.receive_response(frame.ptp, stamp);
     MsgPdelayRespFollowUp: begin
       done_before = pd.exchanges_done;
@@ -777,8 +796,37 @@ function automatic void sy_apply_tx(input int c, input int p, input ts_frame fra
   kind = frame.ptp.msg_type;
   if (kind != MsgPdelayReq && kind != MsgPdelayResp && kind != MsgSync) return;
   stamp = omp_ts_ref_pkg::frame_stamp(clock_model[c], frame, cfg_tx_latency[c][p]);
-  if (kind == MsgSync) sy_master_stamp(c, p, frame, cycle, stamp);
-  else void'(sy_pd[c][p].transmitted(kind, frame.ptp.seq_id, stamp));
+  if (kind == MsgSync) begin
+    sy_master_stamp(c, p, frame, cycle, stamp);
+  end else begin
+    ts_ptp_msg follow_up;
+    follow_up = sy_pd[c][p].transmitted(kind, frame.ptp.seq_id, stamp);
+    if (follow_up == null) return;
+    if (sy_pd_expect_fu[c][p] != null) begin
+      sy_pd_errors++;
+      tb_fail($sformatf("core %0d port %0d: no Pdelay_Resp_Follow_Up for %0d before the next stamp", c, p,
+                        sy_pd_expect_fu[c][p].seq_id));
+    end
+    sy_pd_expect_fu[c][p] = follow_up;
+  end
+endfunction
+
+function automatic void sy_pd_message_check(input int c, input int p, input ts_ptp_msg expected,
+                                            input ts_frame frame);
+  string difference;
+  sy_pd_checked++;
+  tb_check_count++;
+  if (expected == null) begin
+    difference = " nothing expected";
+  end else begin
+    difference = omp_ts_ref_pkg::compare_messages(expected, frame.ptp, frame.bytes);
+  end
+  if (difference == "") return;
+  sy_pd_errors++;
+  if (sy_pd_errors <= ReportLimit) begin
+    tb_fail($sformatf("core %0d port %0d: %s offered in cycle %0d differs (seen/expected):%s", c, p,
+                      frame.ptp.describe(), frame.offer_cycle, difference));
+  end
 endfunction
 
 function automatic void sy_apply_msg(input int c, input int p, input ts_frame frame);
@@ -789,7 +837,15 @@ function automatic void sy_apply_msg(input int c, input int p, input ts_frame fr
   end
   sy_pd[c][p].sent(frame.ptp.msg_type);
   case (frame.ptp.msg_type)
-    MsgPdelayReq: void'(sy_pd[c][p].start_exchange());
+    MsgPdelayReq: sy_pd_message_check(c, p, sy_pd[c][p].start_exchange(), frame);
+    MsgPdelayResp: begin
+      sy_pd_message_check(c, p, sy_pd_expect_resp[c][p], frame);
+      sy_pd_expect_resp[c][p] = null;
+    end
+    MsgPdelayRespFollowUp: begin
+      sy_pd_message_check(c, p, sy_pd_expect_fu[c][p], frame);
+      sy_pd_expect_fu[c][p] = null;
+    end
     MsgSync: sy_master_sync_offered(c, p, frame);
     MsgFollowUp: sy_master_follow_up_offered(c, p, frame);
     default: ;
@@ -1669,9 +1725,29 @@ endfunction
 task automatic sy_scenario_step(input int unsigned k);
   case (sy_scenario)
     "lost_fu": begin
+      // At the third loss the next two Syncs and their Follow_Ups are
+      // dropped as well, so the waiting Sync is not replaced and runs into
+      // its Follow_Up time-out
       if (k == 40 || k == 46 || k == 52) begin
-        links[sy_link_of[1][0]].drop_next(sy_dir_to[1][0], int'(MsgFollowUp));
+        ts_link link;
+        int dir;
+        int unsigned dropped;
+        link = links[sy_link_of[1][0]];
+        dir = sy_dir_to[1][0];
+        dropped = link.faults[dir].dropped;
+        link.drop_next(dir, int'(MsgFollowUp));
         sy_faults++;
+        if (k == 52) begin
+          repeat (2 * sy_interval_cycles) begin
+            if (link.faults[dir].dropped != dropped) break;
+            wait_edge(0);
+          end
+          repeat (2) begin
+            link.drop_next(dir, int'(MsgSync));
+            link.drop_next(dir, int'(MsgFollowUp));
+          end
+          sy_faults += 4;
+        end
       end
     end
     "wrong_fu": begin
@@ -1730,6 +1806,7 @@ task automatic sy_finish();
   wait_cycles(0, 2 * sy_interval_cycles + 4 * SyLagCycles);
   $display("Sync path: %0d messages checked, %0d differ, %0d Follow_Ups matched one of several peer delay results",
            sy_messages_checked, sy_message_errors, sy_ambiguous_follow_ups);
+  $display("Peer delay: %0d messages checked, %0d differ or were not expected", sy_pd_checked, sy_pd_errors);
   $display("Sync path: %0d Master Syncs and %0d Follow_Ups timed, worst %0d and %0d cycles; grandmaster Sync spacing off by at most %0d cycles",
            sy_master_syncs, sy_follow_ups, sy_master_sync_latency_max, sy_follow_up_latency_max,
            sy_gm_spacing_worst);
@@ -1780,17 +1857,22 @@ endfunction
 // Tests
 
 // Grandmaster (core 0), bridge (core 1: Slave port 0, Master port 1) and end
-// station (core 2: Slave port 0)
-function automatic void sy_chain_topology();
+// station (core 2: Slave port 0). A given delay of the end station's link
+// gives way to a DELAY_NS plusarg.
+function automatic void sy_chain_topology(input longint far_delay_fs);
+  longint delay_fs;
   sy_set_role(0, 0, RoleMaster);
   sy_set_role(1, 0, RoleSlave);
   sy_set_role(1, 1, RoleMaster);
   sy_set_role(2, 0, RoleSlave);
   sy_join(0, 0, 1, 0, sy_random_delay_fs());
-  sy_join(1, 1, 2, 0, sy_random_delay_fs());
+  delay_fs = sy_random_delay_fs();
+  if (far_delay_fs >= 0 && !$test$plusargs("DELAY_NS=")) delay_fs = far_delay_fs;
+  sy_join(1, 1, 2, 0, delay_fs);
 endfunction
 
-task automatic sy_chain_setup(input omp_speed_e speed, input int log_interval);
+task automatic sy_chain_setup(input omp_speed_e speed, input int log_interval,
+                              input longint far_delay_fs = -1);
   int value;
   sy_reset_state();
   sy_log = log_interval;
@@ -1800,7 +1882,7 @@ task automatic sy_chain_setup(input omp_speed_e speed, input int log_interval);
   sy_default_ppm(60.0, -80.0, 100.0);
   set_all_speeds(speed);
   sy_servo_setup = sy_default_servo(sy_log);
-  sy_chain_topology();
+  sy_chain_topology(far_delay_fs);
 endtask
 
 task automatic sy_chain_start(output bit ready);
@@ -1832,10 +1914,13 @@ function automatic void sy_chain_measures(input string suffix);
           real'(SyFollowUpTarget));
 endfunction
 
-task automatic sy_chain_test(input omp_speed_e speed, input int log_interval, input bit loaded);
+task automatic sy_chain_test(input string name, input omp_speed_e speed, input int log_interval,
+                             input bit loaded);
   bit ready;
   int unsigned intervals;
-  sy_chain_setup(speed, log_interval);
+
+  // The end station's link is at the longest delay of the targets
+  sy_chain_setup(speed, log_interval, SyLongestLinkFs);
 
   // Background frames only on linked ports: a Disabled port has no latency
   // registers set, so the harness cannot stamp its frames
@@ -1852,7 +1937,7 @@ task automatic sy_chain_test(input omp_speed_e speed, input int log_interval, in
   sy_expect_samples(16);
   tb_check(sy_follow_ups >= 2 * (intervals - 8), $sformatf("only %0d Follow_Ups checked in %0d intervals",
                                                           sy_follow_ups, intervals));
-  sy_chain_measures(loaded ? "loaded_1g" : speed_name(speed));
+  sy_chain_measures(name.substr(11, name.len() - 1));
 endtask
 
 // Grandmaster and end station, with the end station's offset at its first
@@ -2028,6 +2113,10 @@ endtask
 task automatic sy_fault_test(input string scenario);
   bit ready;
   sy_chain_setup(Speed10G, -16);
+
+  // The last loss leaves four intervals between two results, which must not
+  // reach the Sync receipt time-out
+  if (scenario == "lost_fu") sy_servo_setup.sync_timeout = 6;
   sy_chain_start(ready);
   sy_faults = 0;
   if (ready) begin
@@ -2037,12 +2126,20 @@ task automatic sy_fault_test(input string scenario);
   sy_finish();
   if (!ready) return;
   if (scenario == "lost_fu") begin
-    tb_check(links[sy_link_of[1][0]].faults[sy_dir_to[1][0]].dropped == 3, $sformatf(
-             "the link dropped %0d Follow_Ups, expected 3", links[sy_link_of[1][0]].faults[sy_dir_to[1][0]].dropped));
+    tb_check(links[sy_link_of[1][0]].faults[sy_dir_to[1][0]].dropped == sy_faults, $sformatf(
+             "the link dropped %0d frames, expected %0d",
+             links[sy_link_of[1][0]].faults[sy_dir_to[1][0]].dropped, sy_faults));
     tb_check(sy_syncs[1].size() >= sy_taken[1].size() + 3, $sformatf(
              "bridge: %0d Slave Syncs and %0d results, expected 3 Syncs without a result", sy_syncs[1].size(),
              sy_taken[1].size()));
     tb_check(sy_cnt_low[1][0][SyCntFuNoMatch] == 0, "bridge: a dropped Follow_Up left a Follow_Up without its Sync");
+    tb_check(sy_faults == 7, $sformatf("%0d frames set to drop, expected 7", sy_faults));
+    for (int c = 1; c < 3; c++) begin
+      tb_check(sy_cnt_low[c][0][SyCntFuTimeout] >= 1 && sy_counters_seen[c][0][SyCntFuTimeout] >= 1, $sformatf(
+               "core %0d: SYNC_FU_TIMEOUT %0d (model %0d to %0d) after a Sync whose Follow_Up and successor were lost",
+               c, sy_counters_seen[c][0][SyCntFuTimeout], sy_cnt_low[c][0][SyCntFuTimeout],
+               sy_cnt_high[c][0][SyCntFuTimeout]));
+    end
   end else begin
     tb_check(sy_faults == 6, $sformatf("%0d wrong Follow_Ups injected, expected 6", sy_faults));
     tb_check(sy_cnt_low[1][0][SyCntFuNoMatch] == 6, $sformatf(
@@ -2059,8 +2156,10 @@ endtask
 
 // The grandmaster's link goes down for ten intervals: both other cores
 // reach their Sync receipt time-out and enter holdover, and relock once it
-// is up again. The peer delay allows more lost exchanges than that.
-task automatic sy_receipt_timeout_test();
+// is up again. The peer delay allows more lost exchanges than that. In the
+// second form only the grandmaster's Follow_Ups are lost, so Syncs keep
+// coming to the bridge's Slave port, and its Master ports must still stop.
+task automatic sy_receipt_timeout_test(input bit syncs_arrive);
   bit ready;
   longint down_fs;
   longint up_fs;
@@ -2068,9 +2167,13 @@ task automatic sy_receipt_timeout_test();
   int master_syncs_down;
   int unsigned timeouts_before[NumCores];
   int unsigned irq_before[NumCores];
+  ts_link link;
+  int dir;
   sy_chain_setup(Speed10G, -16);
   sy_allowed_lost = 15;
   sy_chain_start(ready);
+  link = links[sy_link_of[1][0]];
+  dir = sy_dir_to[1][0];
   if (ready) begin
     sy_run(40);
     for (int c = 0; c < NumCores; c++) begin
@@ -2078,28 +2181,40 @@ task automatic sy_receipt_timeout_test();
       irq_before[c] = sy_irq_holdover_seen[c];
     end
     down_fs = now_fs();
-    links[sy_link_of[0][0]].set_down(0, 1'b1);
-    links[sy_link_of[0][0]].set_down(1, 1'b1);
+    if (syncs_arrive) begin
+      repeat (12) link.drop_next(dir, int'(MsgFollowUp));
+    end else begin
+      link.set_down(0, 1'b1);
+      link.set_down(1, 1'b1);
+    end
     sy_run(10);
     up_fs = now_fs();
     sy_disturb(down_fs, up_fs + longint'(SyLockTarget + 2) * sy_interval_cycles * NominalPeriodFs);
-    links[sy_link_of[0][0]].set_down(0, 1'b0);
-    links[sy_link_of[0][0]].set_down(1, 1'b0);
+    if (syncs_arrive) begin
+      link.faults[dir].drop_types.delete();
+    end else begin
+      link.set_down(0, 1'b0);
+      link.set_down(1, 1'b0);
+    end
     sy_run(sy_intervals(60));
   end
   sy_finish();
   if (!ready) return;
-  master_syncs_down = 0;
-  for (int i = 0; i < msg_log[1][1].size(); i++) begin
-    longint t_fs;
-    t_fs = clock_model[1].edge_fs(msg_log[1][1][i].offer_cycle);
-    if (msg_log[1][1][i].is_type(MsgSync) && t_fs > down_fs + 2 * sy_interval_cycles * NominalPeriodFs &&
-        t_fs < up_fs) begin
-      master_syncs_down++;
+  if (syncs_arrive) begin
+    sy_check_master_stop(up_fs);
+  end else begin
+    master_syncs_down = 0;
+    for (int i = 0; i < msg_log[1][1].size(); i++) begin
+      longint t_fs;
+      t_fs = clock_model[1].edge_fs(msg_log[1][1][i].offer_cycle);
+      if (msg_log[1][1][i].is_type(MsgSync) && t_fs > down_fs + 2 * sy_interval_cycles * NominalPeriodFs &&
+          t_fs < up_fs) begin
+        master_syncs_down++;
+      end
     end
+    tb_check(master_syncs_down == 0, $sformatf("the bridge sent %0d Master Syncs while its Slave port heard none",
+                                               master_syncs_down));
   end
-  tb_check(master_syncs_down == 0, $sformatf("the bridge sent %0d Master Syncs while its Slave port heard none",
-                                             master_syncs_down));
   lock_worst = 0;
   for (int c = 1; c < 3; c++) begin
     int lock;
@@ -2114,9 +2229,52 @@ task automatic sy_receipt_timeout_test();
     $display("core %0d: locked %0d Syncs after the link came back", c, lock);
     if (lock > lock_worst) lock_worst = lock;
   end
-  measure("sync_receipt_timeout_relock", real'(lock_worst), "intervals", real'(SyLockTarget));
-  measure("sync_time_error_receipt_timeout", sy_worst_time_error(), "ns", SyTimeErrorTarget);
+  measure({"sync_receipt_timeout", syncs_arrive ? "_fu" : "", "_relock"}, real'(lock_worst), "intervals",
+          real'(SyLockTarget));
+  measure({"sync_time_error_receipt_timeout", syncs_arrive ? "_fu" : ""}, sy_worst_time_error(), "ns",
+          SyTimeErrorTarget);
 endtask
+
+// The bridge's Master Syncs between the time its Sync receipt time-out has
+// surely run out and its first result after the outage, while Slave Syncs
+// still come. There must be none, and they must come back after it.
+function automatic void sy_check_master_stop(input longint up_fs);
+  longint last_before;
+  longint first_after;
+  longint from;
+  int slave_syncs;
+  int stopped;
+  int resumed;
+  last_before = -1;
+  first_after = -1;
+  foreach (sy_syncs[1][i]) begin
+    sy_slave_t record;
+    record = sy_syncs[1][i];
+    if (!record.paired) continue;
+    if (clock_model[1].edge_fs(record.follow_up_cycle) < up_fs) last_before = record.follow_up_cycle;
+    else if (first_after < 0) first_after = record.follow_up_cycle;
+  end
+  tb_check(last_before >= 0 && first_after >= 0, "bridge: no result before or after the outage");
+  if (last_before < 0 || first_after < 0) return;
+  from = last_before + longint'(sy_servo_setup.sync_timeout + 1) * sy_interval_cycles + SyJobCycles;
+  slave_syncs = 0;
+  foreach (sy_syncs[1][i]) begin
+    if (sy_syncs[1][i].release_cycle > from && sy_syncs[1][i].release_cycle < first_after) slave_syncs++;
+  end
+  stopped = 0;
+  resumed = 0;
+  foreach (msg_log[1][1][i]) begin
+    if (!msg_log[1][1][i].is_type(MsgSync)) continue;
+    if (msg_log[1][1][i].offer_cycle > from && msg_log[1][1][i].offer_cycle < first_after) stopped++;
+    if (msg_log[1][1][i].offer_cycle > first_after) resumed++;
+  end
+  $display("bridge: %0d Slave Syncs and %0d Master Syncs from cycle %0d, where the time-out has run out, to the first result after the outage in cycle %0d; %0d Master Syncs after it",
+           slave_syncs, stopped, from, first_after, resumed);
+  tb_check(slave_syncs >= 3, $sformatf("bridge: only %0d Slave Syncs came during its Sync receipt time-out",
+                                       slave_syncs));
+  tb_check(stopped == 0, $sformatf("bridge: %0d Master Syncs sent during its Sync receipt time-out", stopped));
+  tb_check(resumed >= 40, $sformatf("bridge: only %0d Master Syncs after the outage", resumed));
+endfunction
 
 // Scripted grandmaster on core 0's link toward an end station (core 1).
 // Core 0's port is Passive and only runs peer delay, so the script's time
@@ -2233,6 +2391,52 @@ task automatic sy_step_open_sync_test();
   measure("sync_step_open_sync_stale", real'(sy_servo[1].stale), "results", 1.0);
 endtask
 
+// Messages and jobs that the model finds missing at the end of a test, on
+// every port: peer delay exchanges that never completed, Master Syncs
+// without a Follow_Up, Slave Syncs without a result and every Sync unit
+// counter, as the model has it and as last read. The last exchange or Sync
+// of a port may still be open.
+function automatic int unsigned sy_lost_messages();
+  int unsigned lost;
+  lost = sy_pd_errors + sy_message_errors;
+  for (int c = 0; c < num_cores; c++) begin
+    int unsigned unpaired;
+    int unsigned follow_up_jobs;
+    int unsigned exchanges;
+    unpaired = 0;
+    follow_up_jobs = 0;
+    exchanges = 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      sy_pd_t pd;
+      int unsigned syncs;
+      int unsigned follow_ups;
+      if (!sy_port_on[c][p]) continue;
+      pd = sy_pd[c][p];
+      exchanges += pd.exchanges_done;
+      if (pd.exchanges_done + 1 < pd.exchanges_started) lost += pd.exchanges_started - pd.exchanges_done - 1;
+      lost += pd.lost_high;
+      syncs = 0;
+      follow_ups = 0;
+      foreach (msg_log[c][p][i]) begin
+        if (msg_log[c][p][i].is_type(MsgSync)) syncs++;
+        if (msg_log[c][p][i].is_type(MsgFollowUp)) follow_ups++;
+      end
+      follow_up_jobs += follow_ups;
+      if (syncs > follow_ups + 1) lost += syncs - follow_ups - 1;
+      for (int k = 0; k < SyNumCounters; k++) begin
+        lost += (sy_cnt_low[c][p][k] > sy_cnt_high[c][p][k]) ? sy_cnt_low[c][p][k] : sy_cnt_high[c][p][k];
+        lost += sy_counters_seen[c][p][k];
+      end
+    end
+    for (int i = 0; i + 1 < sy_syncs[c].size(); i++) if (!sy_syncs[c][i].paired) unpaired++;
+    lost += unpaired + sy_results_missed[c];
+    if (sy_servo[c] != null) lost += sy_servo[c].stale;
+    $display("core %0d: %0d peer delay exchanges complete, %0d Sync receipt jobs, %0d Follow_Ups sent, %0d Slave Syncs without a result",
+             c, exchanges, sy_taken[c].size(), follow_up_jobs, unpaired);
+  end
+  return lost;
+endfunction
+
 // A bridge with eight ports: Slave port 0 toward the grandmaster, Master
 // ports 1 to 7 toward an end station whose port 0 is Slave and the others
 // Passive. The links to the end station spread the ends of the bridge's
@@ -2273,6 +2477,8 @@ task automatic sy_eight_ports_test();
   if (!ready) return;
   tb_check(sy_follow_ups >= 8 * (intervals - 8), $sformatf(
            "only %0d Follow_Ups timed in %0d intervals", sy_follow_ups, intervals));
+  tb_check(sy_pd_checked != 0 && sy_messages_checked != 0, "no message checked");
+  measure("sync_eight_ports_lost", real'(sy_lost_messages()), "messages or jobs", 0.0);
   measure("sync_eight_ports_follow_up_latency", real'(sy_follow_up_latency_max), "cycles",
           real'(SyFollowUpTarget));
   measure("sync_eight_ports_master_sync_latency", real'(sy_master_sync_latency_max), "cycles",
