@@ -11,6 +11,10 @@ task automatic run_errors_test(input string name, output bit found);
   else if (test_name_is(name, "err_nrr_range")) err_nrr_range_test();
   else if (test_name_is(name, "err_delay_negative")) err_delay_negative_test();
   else if (test_name_is(name, "role_changes")) err_role_changes_test();
+  else if (test_name_is(name, "err_role_sync")) err_role_sync_test();
+  else if (test_name_is(name, "err_lost_slave")) err_lost_slave_test();
+  else if (test_name_is(name, "err_egress_sync")) err_egress_sync_test();
+  else if (test_name_is(name, "err_speed_sync")) err_speed_sync_test();
   else if (test_name_is(name, "speed_change")) err_speed_change_test();
   else if (test_name_is(name, "eight_ports")) err_eight_ports_test();
   else found = 1'b0;
@@ -2507,4 +2511,660 @@ task automatic err_eight_ports_test();
   tb_check(err_resp_count >= 16 * (ticks - 4) && err_fu_count >= 16 * (ticks - 4), $sformatf(
            "%0d Pdelay_Resp and %0d Pdelay_Resp_Follow_Up timed", err_resp_count, err_fu_count));
   measure("err_eight_ports_delay_error", err_delay_error_max, "ns", ErrDelayTarget);
+endtask
+
+// Sync path running
+
+// Core 0 is the grandmaster on ports 0 and 1, and core 1 a bridge joined to
+// it port by port. Peer delay runs every tick on every port. Register names
+// of the servo words come from the register tests.
+localparam int unsigned ErrLockTarget = 32;
+localparam logic [31:0] ErrSlavePortMask = 32'h70;
+localparam int ErrPdelayLog = -16;
+
+int err_sync_log;
+int err_sync_links[2];
+omp_ts_role_e err_bridge_role[2];
+longint err_tick_fs_value;
+real err_relock_worst;
+
+function automatic logic [31:0] err_slave_status(input int p, input bit locked);
+  return (locked ? RegsStatusLocked : 32'd0) | RegsStatusSlaveValid | (32'(p) << 4);
+endfunction
+
+task automatic err_wait_ticks(input real count);
+  wait_us(real'(err_tick_fs_value) * count / 1.0e9);
+endtask
+
+// Gains and step threshold scaled from their values at 2^-3 s
+task automatic err_chain_configure(input int c);
+  int shift;
+  shift = -3 - err_sync_log;
+  configure_core(c);
+  apb_write(c, RegSyncCtrl, {24'd0, 8'(err_sync_log)});
+  apb_write(c, RegsServoKp, ServoKpDefault << shift);
+  apb_write(c, RegsServoKi, ServoKiDefault << shift);
+  apb_write(c, RegsStepThresh, StepThreshDefault >> shift);
+  apb_write(c, RegIrqEnable, RegsIrqMask);
+  for (int p = 0; p < 2; p++) begin
+    configure_port(c, p, (c == 0) ? RoleMaster : err_bridge_role[p], ErrPdelayLog);
+  end
+endtask
+
+task automatic err_wait_capable(input int c, input int p, input real limit_ticks);
+  logic [31:0] status;
+  longint limit_fs;
+  limit_fs = now_fs() + longint'(limit_ticks * real'(err_tick_fs_value));
+  do begin
+    wait_us(1.0);
+    reg_read(c, port_addr(p, PortPdStatus), status);
+  end while (status[0] != 1'b1 && now_fs() < limit_fs);
+  tb_check(status[0] == 1'b1, $sformatf("core %0d port %0d: not asCapable after %0.1f ticks", c, p,
+                                        limit_ticks));
+endtask
+
+// Polls SERVO_STATUS a sixteenth of a tick apart until it shows a value
+// under a mask. Gives the ticks waited, or -1 at the limit.
+task automatic err_wait_servo(input int c, input logic [31:0] mask, input logic [31:0] value,
+                              input real limit_ticks, output real waited);
+  logic [31:0] status;
+  longint start_fs;
+  start_fs = now_fs();
+  forever begin
+    reg_read(c, RegsServoStatus, status);
+    if ((status & mask) == value) begin
+      waited = real'(now_fs() - start_fs) / real'(err_tick_fs_value);
+      return;
+    end
+    if (real'(now_fs() - start_fs) > limit_ticks * real'(err_tick_fs_value)) begin
+      waited = -1.0;
+      return;
+    end
+    wait_us(real'(err_tick_fs_value) / 16.0e9);
+  end
+endtask
+
+task automatic err_clear_irq(input int c);
+  apb_write(c, RegIrqStatus, 32'hFFFF_FFFF);
+endtask
+
+function automatic logic [15:0] err_sync_counter(input int p, input int unsigned k);
+  return regs_counter_addr(p, k);
+endfunction
+
+// Both ends of link p up, then the grandmaster set far from the bridge's
+// time so that the first result steps, then the lock
+task automatic err_chain_bring_up(input omp_ts_role_e role0, input omp_ts_role_e role1,
+                                  input int log_interval);
+  real waited;
+  err_oscillators();
+  if (NumPorts < 2) $fatal(1, "the Sync chain needs two ports");
+  num_cores = 2;
+  err_log_interval = ErrPdelayLog;
+  err_sync_log = log_interval;
+  err_bridge_role[0] = role0;
+  err_bridge_role[1] = role1;
+  err_relock_worst = 0.0;
+  for (int c = 0; c < 2; c++) ptp_check_on[c] = 1'b0;
+  for (int p = 0; p < 2; p++) begin
+    longint delay_fs;
+    delay_fs = err_random_delay_fs();
+    err_sync_links[p] = err_join(0, p, 1, p, delay_fs, delay_fs);
+  end
+  harness_start();
+  err_tick_fs_value = pdelay_interval_fs(ErrPdelayLog);
+  for (int c = 0; c < 2; c++) begin
+    fork
+      automatic int core = c;
+      err_chain_configure(core);
+    join_none
+  end
+  wait fork;
+  for (int p = 0; p < 2; p++) if (err_bridge_role[p] != RoleDisabled) err_wait_capable(1, p, 20.0);
+
+  apb_write(0, RegSetSecHi, 32'd0);
+  apb_write(0, RegSetSecLo, 32'd1_766_000_000);
+  apb_write(0, RegSetNs, $urandom_range(0, NsPerSecond - 1));
+  apb_write(0, RegSetFrac, $urandom_range(0, 16'hFFFF));
+  regs_set_grandmaster(0, 1'b1);
+  apb_write(0, RegTimeCmd, 32'd1);
+  err_wait_servo(1, RegsStatusLocked, RegsStatusLocked, real'(ErrLockTarget << (err_sync_log + 16)) + 16.0,
+                 waited);
+  tb_check(waited >= 0.0, "core 1: the servo did not lock behind the grandmaster");
+  $display("core 1: locked %0.2f ticks after the grandmaster started", waited);
+  err_wait_ticks(real'(4 << (err_sync_log + 16)));
+endtask
+
+// Message frames of a port's stream from a cycle on
+function automatic int unsigned err_offers(input int c, input int p, input logic [3:0] kind,
+                                           input longint from_cycle, input longint to_cycle = NeverCycle);
+  int unsigned count;
+  count = 0;
+  for (int i = 0; i < msg_log[c][p].size(); i++) begin
+    ts_frame frame;
+    frame = msg_log[c][p][i];
+    if (frame.cut || frame.ptp == null || frame.ptp.msg_type != kind) continue;
+    if (frame.offer_cycle >= from_cycle && frame.offer_cycle < to_cycle) count++;
+  end
+  return count;
+endfunction
+
+function automatic int unsigned err_offers_any(input int c, input int p, input longint from_cycle);
+  int unsigned count;
+  count = 0;
+  for (int i = 0; i < msg_log[c][p].size(); i++) if (msg_log[c][p][i].offer_cycle >= from_cycle) count++;
+  return count;
+endfunction
+
+function automatic bit err_offered_seq(input int c, input int p, input logic [3:0] kind,
+                                       input logic [15:0] seq_id, input longint from_cycle);
+  for (int i = 0; i < msg_log[c][p].size(); i++) begin
+    ts_frame frame;
+    frame = msg_log[c][p][i];
+    if (frame.cut || frame.ptp == null || frame.offer_cycle < from_cycle) continue;
+    if (frame.ptp.msg_type == kind && frame.ptp.seq_id == seq_id) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+function automatic ts_frame err_last_offer_before(input int c, input int p, input logic [3:0] kind,
+                                                  input longint cycle);
+  for (int i = msg_log[c][p].size() - 1; i >= 0; i--) begin
+    ts_frame frame;
+    frame = msg_log[c][p][i];
+    if (frame.cut || frame.ptp == null || frame.offer_cycle >= cycle) continue;
+    if (frame.ptp.msg_type == kind) return frame;
+  end
+  return null;
+endfunction
+
+// Next frame of a type on a port's stream, logged once its last word is
+// taken. Returns at the falling edge after that.
+task automatic err_wait_offer(input int c, input int p, input logic [3:0] kind, input real limit_ticks,
+                              output ts_frame frame);
+  int index;
+  longint limit_fs;
+  index = msg_log[c][p].size();
+  limit_fs = now_fs() + longint'(limit_ticks * real'(err_tick_fs_value));
+  frame = null;
+  while (frame == null && now_fs() < limit_fs) begin
+    wait_negedge(c);
+    while (index < msg_log[c][p].size() && frame == null) begin
+      if (!msg_log[c][p][index].cut && msg_log[c][p][index].ptp != null &&
+          msg_log[c][p][index].ptp.msg_type == kind) begin
+        frame = msg_log[c][p][index];
+      end
+      index++;
+    end
+  end
+endtask
+
+// Next frame of a type from core 0 at a port of core 1
+task automatic err_wait_from_master(input int p, input logic [3:0] kind, output ts_frame frame);
+  int index;
+  index = rx_frames[1][p].size();
+  frame = null;
+  repeat (200000) begin
+    wait_negedge(1);
+    while (index < rx_frames[1][p].size() && frame == null) begin
+      if (rx_frames[1][p][index].is_type(omp_ts_msg_e'(kind)) && rx_frames[1][p][index].fcs_ok &&
+          rx_frames[1][p][index].ptp.source_clock == core_clock_id(0)) begin
+        frame = rx_frames[1][p][index];
+      end
+      index++;
+    end
+    if (frame != null) break;
+  end
+  tb_check(frame != null, $sformatf("core 1 port %0d: no frame of type %0h from the grandmaster", p, kind));
+endtask
+
+function automatic ts_frame err_find_wire(input ts_frame queue[$], input logic [3:0] kind,
+                                          input logic [15:0] seq_id, input longint from_cycle);
+  foreach (queue[i]) begin
+    if (queue[i].ptp == null || queue[i].end_cycle < from_cycle) continue;
+    if (queue[i].ptp.msg_type == kind && queue[i].ptp.seq_id == seq_id) return queue[i];
+  end
+  return null;
+endfunction
+
+task automatic err_read_counter(input int c, input int p, input int unsigned k, output int unsigned value);
+  logic [31:0] word;
+  reg_read(c, regs_counter_addr(p, k), word);
+  value = word;
+endtask
+
+task automatic err_read_rate(input int c, output logic [39:0] rate);
+  logic [31:0] low;
+  logic [31:0] high;
+  reg_read(c, RegRateLo, low);
+  reg_read(c, RegRateHi, high);
+  rate = {high[7:0], low};
+endtask
+
+// A change of role at a bridge port. Right after it the port's peer delay
+// results are invalid and its lost count is zero, its interrupt bit tells
+// whether it was asCapable, and unless Disabled it starts its next exchange
+// at the next tick with the next sequenceId.
+task automatic err_bridge_role_write(input int p, input omp_ts_role_e role, input bit was_capable,
+                                     input string what, output longint effect_cycle);
+  logic [31:0] status;
+  logic [31:0] irq_status;
+  ts_frame previous;
+  ts_frame request;
+  err_port_write(1, p, role, port_speed[1][p], 1'b0, effect_cycle);
+  err_bridge_role[p] = role;
+  reg_read(1, port_addr(p, PortPdStatus), status);
+  tb_check(status[2:0] == 3'b000 && status[31:16] == 16'd0, $sformatf(
+           "core 1 port %0d: PD_STATUS 0x%08h right after %s, expected no result and no lost count", p,
+           status, what));
+  reg_read(1, RegIrqStatus, irq_status);
+  tb_check(irq_status[p] == was_capable, $sformatf(
+           "core 1 port %0d: IRQ_STATUS 0x%08h after %s, expected bit %0d %0b", p, irq_status, what,
+           p, was_capable));
+  apb_write(1, RegIrqStatus, 32'(1) << p);
+  previous = err_last_offer_before(1, p, MsgPdelayReq, effect_cycle);
+  if (role == RoleDisabled) return;
+  err_wait_offer(1, p, MsgPdelayReq, 2.0, request);
+  tb_check(request != null && request.offer_cycle >= effect_cycle &&
+           request.offer_cycle <= effect_cycle + CoreCfg.tick_cycles + ErrTickWindow + ErrOfferSlack,
+           $sformatf("core 1 port %0d: first Pdelay_Req after %s in cycle %0d, change in cycle %0d", p,
+                     what, (request == null) ? -1 : request.offer_cycle, effect_cycle));
+  if (request != null && previous != null) begin
+    tb_check(request.ptp.seq_id == previous.ptp.seq_id + 16'd1, $sformatf(
+             "core 1 port %0d: Pdelay_Req %0d after %s follows %0d", p, request.ptp.seq_id, what,
+             previous.ptp.seq_id));
+  end
+  $display("core 1 port %0d: %s from cycle %0d, next Pdelay_Req %0d offered in cycle %0d", p, what,
+           effect_cycle, (request == null) ? 0 : request.ptp.seq_id,
+           (request == null) ? -1 : request.offer_cycle);
+endtask
+
+// The new Slave port takes over once asCapable, holdover ends at its first
+// result and the servo locks again. Returns the ticks from the end of
+// holdover to the lock.
+task automatic err_expect_relock(input int p, input string what);
+  real waited;
+  real relock;
+  err_wait_servo(1, RegsStatusSlaveValid | ErrSlavePortMask, RegsStatusSlaveValid | (32'(p) << 4), 12.0,
+                 waited);
+  tb_check(waited >= 0.0, $sformatf("core 1: port %0d never became the Slave port after %s", p, what));
+  err_wait_servo(1, RegsStatusHoldover, 32'd0, real'(3 << (err_sync_log + 16)) + 2.0, waited);
+  tb_check(waited >= 0.0, $sformatf("core 1: holdover did not end after %s", what));
+  err_wait_servo(1, RegsStatusLocked, RegsStatusLocked, real'(ErrLockTarget << (err_sync_log + 16)) + 4.0,
+                 relock);
+  tb_check(relock >= 0.0, $sformatf("core 1: the servo did not lock again after %s", what));
+  relock = relock / real'(1 << (err_sync_log + 16));
+  $display("core 1: Slave on port %0d after %s, locked %0.2f intervals after holdover ended", p, what,
+           relock);
+  if (relock > err_relock_worst) err_relock_worst = relock;
+  reg_expect(1, RegsServoStatus, err_slave_status(p, 1'b1), {"SERVO_STATUS after ", what});
+endtask
+
+// Bridge roles with the servo running: a Master port's exchange abandoned
+// by Passive and back, the Slave lost between a Sync and its Follow_Up, the
+// Slave moved to the other port, Slave to Passive, back to port 0, Disabled
+// and back
+task automatic err_role_sync_test();
+  longint effect;
+  longint mark;
+  logic [31:0] value;
+  logic [39:0] rate_first;
+  logic [39:0] rate_last;
+  int unsigned unmatched_before;
+  int unsigned unmatched_after;
+  int unsigned steps_locked;
+  ts_frame sync;
+  ts_frame arrival;
+  ts_frame master_sync;
+  ts_frame on_wire;
+
+  err_chain_bring_up(RoleSlave, RoleMaster, -16);
+  reg_expect(1, RegsServoStatus, err_slave_status(0, 1'b1), "SERVO_STATUS locked on port 0");
+  reg_read(1, RegsServoSteps, value);
+  steps_locked = value;
+  tb_check(err_offers(1, 1, MsgSync, edge_count[1] - 4 * CoreCfg.tick_cycles) >= 3, $sformatf(
+           "core 1 port 1 sent %0d Syncs in four ticks as a Master port",
+           err_offers(1, 1, MsgSync, edge_count[1] - 4 * CoreCfg.tick_cycles)));
+  err_clear_irq(1);
+
+  // Master to Passive with a Sync of port 1 waiting for its egress stamp:
+  // the stamp finds the slot closed and no Follow_Up is sent
+  err_read_counter(1, 1, CntTxUnmatched, unmatched_before);
+  err_wait_offer(1, 1, MsgSync, 2.0, sync);
+  tb_check(sync != null, "core 1 port 1 offered no Sync");
+  err_bridge_role_write(1, RolePassive, 1'b1, "Master to Passive", effect);
+  err_wait_ticks(4.0);
+  on_wire = (sync == null) ? null : err_find_wire(tx_frames[1][1], MsgSync, sync.ptp.seq_id, sync.offer_cycle);
+  tb_check(on_wire != null && on_wire.end_cycle + TxStampCycles > effect, $sformatf(
+           "core 1 port 1: the Sync was not waiting for its stamp at the change in cycle %0d", effect));
+  if (sync != null) begin
+    tb_check(!err_offered_seq(1, 1, MsgFollowUp, sync.ptp.seq_id, sync.offer_cycle), $sformatf(
+             "core 1 port 1: Follow_Up %0d sent for a Sync abandoned by the change", sync.ptp.seq_id));
+  end
+  err_read_counter(1, 1, CntTxUnmatched, unmatched_after);
+  tb_check(unmatched_after > unmatched_before, $sformatf(
+           "core 1 port 1: TX_UNMATCHED %0d to %0d across the change, the Sync's stamp was not counted",
+           unmatched_before, unmatched_after));
+  tb_check(err_offers(1, 1, MsgSync, effect) == 0 && err_offers(1, 1, MsgFollowUp, effect) == 0, $sformatf(
+           "core 1 port 1: %0d Syncs and %0d Follow_Ups offered while Passive", err_offers(1, 1, MsgSync, effect),
+           err_offers(1, 1, MsgFollowUp, effect)));
+  tb_check(err_offers(1, 1, MsgPdelayReq, effect) >= 3, "core 1 port 1 ran no peer delay while Passive");
+  reg_expect(1, RegsServoStatus, err_slave_status(0, 1'b1), "SERVO_STATUS with port 1 Passive");
+  regs_expect_irq_servo(1, 3'b000, "with port 1 Passive");
+
+  // Passive back to Master: Syncs again once asCapable
+  err_bridge_role_write(1, RoleMaster, 1'b1, "Passive to Master", effect);
+  err_wait_capable(1, 1, 4.0);
+  err_wait_ticks(4.0);
+  tb_check(err_offers(1, 1, MsgSync, effect) >= 2 && err_offers(1, 1, MsgFollowUp, effect) >= 2, $sformatf(
+           "core 1 port 1: %0d Syncs and %0d Follow_Ups back as a Master port", err_offers(1, 1, MsgSync, effect),
+           err_offers(1, 1, MsgFollowUp, effect)));
+  reg_expect(1, RegsServoStatus, err_slave_status(0, 1'b1), "SERVO_STATUS with port 1 Master again");
+  err_clear_irq(1);
+
+  // Slave to Master after a Sync's record and before its Follow_Up: the
+  // waiting Sync is dropped, so the Master Sync it set off gets no
+  // Follow_Up, and with no Slave no Master port sends
+  err_wait_from_master(0, MsgSync, arrival);
+  wait_until_edge(1, arrival.end_cycle + RxReleaseCycles + 3);
+  err_bridge_role_write(0, RoleMaster, 1'b1, "Slave to Master", effect);
+  reg_expect(1, RegsServoStatus, RegsStatusHoldover, "SERVO_STATUS right after the Slave became Master");
+  err_read_rate(1, rate_first);
+  err_wait_ticks(4.0);
+  on_wire = err_find_wire(rx_frames[1][0], MsgFollowUp, arrival.ptp.seq_id, arrival.end_cycle);
+  tb_check(on_wire != null && on_wire.end_cycle + RxReleaseCycles > effect, $sformatf(
+           "core 1 port 0: the Follow_Up of Sync %0d came before the change in cycle %0d",
+           arrival.ptp.seq_id, effect));
+  master_sync = null;
+  for (int i = 0; i < msg_log[1][1].size(); i++) begin
+    if (master_sync == null && msg_log[1][1][i].ptp != null && msg_log[1][1][i].ptp.msg_type == MsgSync &&
+        msg_log[1][1][i].offer_cycle > arrival.end_cycle + RxReleaseCycles) begin
+      master_sync = msg_log[1][1][i];
+    end
+  end
+  tb_check(master_sync != null && master_sync.offer_cycle < effect + 64, $sformatf(
+           "core 1 port 1: no Master Sync for the Slave Sync %0d released before the change",
+           arrival.ptp.seq_id));
+  if (master_sync != null) begin
+    tb_check(!err_offered_seq(1, 1, MsgFollowUp, master_sync.ptp.seq_id, master_sync.offer_cycle), $sformatf(
+             "core 1 port 1: Follow_Up %0d sent although its Slave Sync was dropped", master_sync.ptp.seq_id));
+  end
+  for (int p = 0; p < 2; p++) begin
+    tb_check(err_offers(1, p, MsgSync, effect + 64) == 0, $sformatf(
+             "core 1 port %0d: %0d Syncs with no Slave port", p, err_offers(1, p, MsgSync, effect + 64)));
+  end
+  err_read_rate(1, rate_last);
+  tb_check(rate_last == rate_first, $sformatf("core 1: RATE 0x%010h moved to 0x%010h in holdover",
+                                              rate_first, rate_last));
+  reg_expect(1, RegsServoStatus, RegsStatusHoldover, "SERVO_STATUS with no Slave port");
+  regs_expect_irq_servo(1, 3'b011, "after the Slave port became Master");
+
+  // Port 1 Master to Slave, and port 0 may then not be Slave
+  err_clear_irq(1);
+  err_bridge_role_write(1, RoleSlave, 1'b1, "Master to Slave", effect);
+  err_port_write(1, 0, RoleSlave, port_speed[1][0], 1'b1, mark);
+  err_expect_relock(1, "the Slave moved to port 1");
+  regs_expect_irq_servo(1, 3'b011, "after the lock on port 1");
+  mark = edge_count[1];
+  err_wait_ticks(3.0);
+  tb_check(err_offers(1, 0, MsgSync, mark) >= 2 && err_offers(1, 0, MsgFollowUp, mark) >= 2, $sformatf(
+           "core 1 port 0: %0d Syncs and %0d Follow_Ups as a Master port behind port 1",
+           err_offers(1, 0, MsgSync, mark), err_offers(1, 0, MsgFollowUp, mark)));
+  err_clear_irq(1);
+
+  // Slave to Passive: holdover, and no Master port sends
+  err_bridge_role_write(1, RolePassive, 1'b1, "Slave to Passive", effect);
+  reg_expect(1, RegsServoStatus, RegsStatusHoldover, "SERVO_STATUS right after the Slave became Passive");
+  err_read_rate(1, rate_first);
+  err_wait_ticks(4.0);
+  for (int p = 0; p < 2; p++) begin
+    tb_check(err_offers(1, p, MsgSync, effect + 64) == 0, $sformatf(
+             "core 1 port %0d: %0d Syncs with the Slave Passive", p, err_offers(1, p, MsgSync, effect + 64)));
+  end
+  err_read_rate(1, rate_last);
+  tb_check(rate_last == rate_first, $sformatf("core 1: RATE 0x%010h moved to 0x%010h in holdover",
+                                              rate_first, rate_last));
+  regs_expect_irq_servo(1, 3'b011, "after the Slave became Passive");
+  err_clear_irq(1);
+
+  // Port 0 Master back to Slave
+  err_bridge_role_write(0, RoleSlave, 1'b1, "Master to Slave", effect);
+  err_expect_relock(0, "the Slave came back to port 0");
+  regs_expect_irq_servo(1, 3'b011, "after the lock on port 0");
+  err_clear_irq(1);
+
+  // Passive to Disabled: port 1 sends nothing, the servo is not touched
+  err_bridge_role_write(1, RoleDisabled, 1'b1, "Passive to Disabled", effect);
+  err_wait_ticks(4.0);
+  tb_check(err_offers_any(1, 1, effect) == 0, $sformatf("core 1 port 1 offered %0d frames while Disabled",
+                                                       err_offers_any(1, 1, effect)));
+  reg_read(1, port_addr(1, PortPdStatus), value);
+  tb_check(value == 32'd0, $sformatf("core 1 port 1: PD_STATUS 0x%08h while Disabled", value));
+  reg_expect(1, RegsServoStatus, err_slave_status(0, 1'b1), "SERVO_STATUS with port 1 Disabled");
+  regs_expect_irq_servo(1, 3'b000, "with port 1 Disabled");
+
+  // Disabled to Master
+  err_bridge_role_write(1, RoleMaster, 1'b0, "Disabled to Master", effect);
+  err_wait_capable(1, 1, 4.0);
+  mark = edge_count[1];
+  err_wait_ticks(3.0);
+  tb_check(err_offers(1, 1, MsgSync, mark) >= 2 && err_offers(1, 1, MsgFollowUp, mark) >= 2, $sformatf(
+           "core 1 port 1: %0d Syncs and %0d Follow_Ups after Disabled to Master",
+           err_offers(1, 1, MsgSync, mark), err_offers(1, 1, MsgFollowUp, mark)));
+  reg_expect(1, RegsServoStatus, err_slave_status(0, 1'b1), "SERVO_STATUS at the end");
+  reg_expect(1, RegsServoSteps, steps_locked, "SERVO_STEPS, no step through the changes");
+  for (int p = 0; p < 2; p++) begin
+    err_read_counter(1, p, RegsCntSyncReceiptTimeout, unmatched_after);
+    tb_check(unmatched_after == 0, $sformatf("core 1 port %0d: SYNC_RECEIPT_TIMEOUT %0d", p, unmatched_after));
+  end
+  measure("err_role_sync_relock", err_relock_worst, "intervals", real'(ErrLockTarget));
+endtask
+
+// Lost responses at the Slave port: as many as PD_CTRL.ALLOWED_LOST in a
+// row keep it asCapable and the servo locked. Two more make it lose
+// asCapable for an interval, so the servo holds over, and the next complete
+// exchange brings both back.
+task automatic err_lost_slave_test();
+  int link;
+  int toward;
+  int unsigned lost_before;
+  int unsigned lost_after;
+  int unsigned value;
+  int unsigned steps_before;
+  int unsigned not_capable;
+  int unsigned not_locked;
+  int unsigned holdover_seen;
+  logic [31:0] status;
+  logic [31:0] servo;
+  ts_frame request;
+
+  err_chain_bring_up(RoleSlave, RoleMaster, -16);
+  link = err_sync_links[0];
+  toward = err_dir_to[1][0];
+  reg_read(1, RegsServoSteps, status);
+  steps_before = status;
+  err_clear_irq(1);
+
+  // The allowed count
+  err_read_counter(1, 0, CntPdLost, lost_before);
+  err_wait_offer(1, 0, MsgPdelayReq, 2.0, request);
+  for (int i = 0; i < ErrAllowedLost; i++) links[link].drop_next(toward, int'(MsgPdelayResp));
+  not_capable = 0;
+  not_locked = 0;
+  for (int i = 0; i < 64; i++) begin
+    wait_us(real'(err_tick_fs_value) / 16.0e9);
+    reg_read(1, port_addr(0, PortPdStatus), status);
+    reg_read(1, RegsServoStatus, servo);
+    if (!status[0]) not_capable++;
+    if (servo != err_slave_status(0, 1'b1)) not_locked++;
+  end
+  err_read_counter(1, 0, CntPdLost, lost_after);
+  tb_check(lost_after - lost_before == ErrAllowedLost, $sformatf(
+           "core 1 port 0: PD_LOST went up by %0d for %0d responses dropped", lost_after - lost_before,
+           ErrAllowedLost));
+  tb_check(not_capable == 0 && not_locked == 0, $sformatf(
+           "core 1 port 0: not asCapable at %0d and the servo not locked at %0d of 64 reads with %0d lost in a row",
+           not_capable, not_locked, ErrAllowedLost));
+  reg_read(1, RegIrqStatus, status);
+  tb_check(status == 32'd0, $sformatf("core 1: IRQ_STATUS 0x%08h after the allowed losses", status));
+
+  // Two beyond it
+  err_read_counter(1, 0, CntPdLost, lost_before);
+  err_wait_offer(1, 0, MsgPdelayReq, 2.0, request);
+  for (int i = 0; i < ErrAllowedLost + 2; i++) links[link].drop_next(toward, int'(MsgPdelayResp));
+  not_capable = 0;
+  holdover_seen = 0;
+  for (int i = 0; i < 112; i++) begin
+    wait_us(real'(err_tick_fs_value) / 16.0e9);
+    reg_read(1, port_addr(0, PortPdStatus), status);
+    reg_read(1, RegsServoStatus, servo);
+    if (!status[0]) not_capable++;
+    if (servo == RegsStatusHoldover) holdover_seen++;
+  end
+  tb_check(not_capable >= 8 && holdover_seen >= 8, $sformatf(
+           "core 1 port 0: not asCapable at %0d and in holdover without Slave at %0d of 112 reads, %0d lost in a row",
+           not_capable, holdover_seen, ErrAllowedLost + 2));
+  err_read_counter(1, 0, CntPdLost, lost_after);
+  tb_check(lost_after - lost_before == ErrAllowedLost + 2, $sformatf(
+           "core 1 port 0: PD_LOST went up by %0d for %0d responses dropped", lost_after - lost_before,
+           ErrAllowedLost + 2));
+  reg_read(1, RegIrqStatus, status);
+  tb_check(status[0] && status[1] == 1'b0, $sformatf(
+           "core 1: IRQ_STATUS 0x%08h, expected port 0's asCapable bit alone of the port bits", status));
+  err_expect_relock(0, "two responses lost beyond the allowed count");
+  regs_expect_irq_servo(1, 3'b011, "after the relock");
+  reg_read(1, port_addr(0, PortPdStatus), status);
+  tb_check(status[2:0] == 3'b111 && status[31:16] == 16'd0, $sformatf(
+           "core 1 port 0: PD_STATUS 0x%08h after the relock", status));
+  reg_expect(1, RegsServoSteps, steps_before, "SERVO_STEPS, no step through the holdover");
+  err_read_counter(1, 0, RegsCntSyncReceiptTimeout, value);
+  tb_check(value == 0, $sformatf("core 1 port 0: SYNC_RECEIPT_TIMEOUT %0d", value));
+  measure("err_lost_slave_relock", err_relock_worst, "intervals", real'(ErrLockTarget));
+endtask
+
+// A grandmaster Sync that the port drops, then one sent as a preemptable
+// mPacket, which the taps skip. Each exchange ends by its egress time-out,
+// two ticks with Syncs every four ticks, and gets no Follow_Up. The end
+// station sees neither Sync and stays locked.
+task automatic err_egress_sync_test();
+  int faults[2];
+  string names[2];
+  logic [15:0] seq_id;
+  longint offer_cycle;
+  int unsigned counts_before[2][5];
+  int unsigned counts_after[2][5];
+  int unsigned kinds[5];
+  logic [31:0] status;
+
+  err_chain_bring_up(RoleSlave, RoleMaster, -14);
+  apb_write(0, RegPdCtrl, {16'd0, 8'd2, 4'(ErrAllowedLost), 4'(ErrWindow)});
+  faults = '{ErrFaultDrop, ErrFaultPreempt};
+  names = '{"dropped", "preemptable"};
+  kinds = '{RegsCntSyncEgressTimeout, CntTxUnmatched, CntRxSync, RegsCntSyncFuNoMatch, RegsCntSyncFuTimeout};
+  foreach (faults[f]) begin
+    longint follow_from;
+    ts_frame arrived;
+    for (int k = 0; k < 5; k++) begin
+      err_read_counter(0, 0, kinds[k], counts_before[0][k]);
+      err_read_counter(1, 0, kinds[k], counts_before[1][k]);
+    end
+    err_clear_irq(1);
+    err_egress_fault(0, 0, faults[f], MsgSync, 0, seq_id, offer_cycle);
+    err_wait_ticks(10.0);
+    for (int k = 0; k < 5; k++) begin
+      err_read_counter(0, 0, kinds[k], counts_after[0][k]);
+      err_read_counter(1, 0, kinds[k], counts_after[1][k]);
+    end
+    $display("Sync %0d %s: SYNC_EGRESS_TIMEOUT +%0d, TX_UNMATCHED +%0d at core 0; RX_SYNC +%0d at core 1",
+             seq_id, names[f], counts_after[0][0] - counts_before[0][0], counts_after[0][1] - counts_before[0][1],
+             counts_after[1][2] - counts_before[1][2]);
+    tb_check(counts_after[0][0] - counts_before[0][0] == 1, $sformatf(
+             "Sync %0d %s: core 0 port 0 SYNC_EGRESS_TIMEOUT went up by %0d, expected 1", seq_id,
+             names[f], counts_after[0][0] - counts_before[0][0]));
+    tb_check(counts_after[0][1] == counts_before[0][1], $sformatf(
+             "Sync %0d %s: core 0 port 0 TX_UNMATCHED went up by %0d", seq_id, names[f],
+             counts_after[0][1] - counts_before[0][1]));
+    tb_check(!err_offered_seq(0, 0, MsgFollowUp, seq_id, offer_cycle), $sformatf(
+             "Sync %0d %s: core 0 sent its Follow_Up", seq_id, names[f]));
+    tb_check(err_offered_seq(0, 0, MsgFollowUp, seq_id + 16'd1, offer_cycle), $sformatf(
+             "Sync %0d %s: the next Sync %0d got no Follow_Up", seq_id, names[f], seq_id + 16'd1));
+    arrived = err_find_wire(rx_frames[1][0], MsgSync, seq_id, offer_cycle);
+    tb_check(arrived == null || !arrived.sfd_ok, $sformatf(
+             "Sync %0d %s: it reached core 1 as an express frame", seq_id, names[f]));
+    tb_check(counts_after[1][3] == counts_before[1][3] && counts_after[1][4] == counts_before[1][4], $sformatf(
+             "Sync %0d %s: core 1 counted SYNC_FU_NO_MATCH +%0d, SYNC_FU_TIMEOUT +%0d", seq_id, names[f],
+             counts_after[1][3] - counts_before[1][3], counts_after[1][4] - counts_before[1][4]));
+    reg_expect(1, RegsServoStatus, err_slave_status(0, 1'b1), {"core 1 SERVO_STATUS after a Sync ", names[f]});
+    regs_expect_irq_servo(1, 3'b000, {"after a Sync ", names[f]});
+  end
+  err_read_counter(1, 0, RegsCntSyncReceiptTimeout, counts_after[1][0]);
+  tb_check(counts_after[1][0] == 0, $sformatf("core 1 port 0: SYNC_RECEIPT_TIMEOUT %0d", counts_after[1][0]));
+endtask
+
+// Speed of the Slave's link to 1 Gb/s and back to 10 Gb/s at both ends,
+// with the servo locked: asCapable falls at the change, the servo holds
+// over, and peer delay, the Slave and the lock come back with exact stamps
+// at the new speed
+task automatic err_speed_sync_test();
+  omp_speed_e speeds[2];
+  ts_stamp_audit_t total;
+  ts_frame follow_up;
+  logic [31:0] status;
+  logic [39:0] rate_first;
+  logic [39:0] rate_last;
+
+  err_chain_bring_up(RoleSlave, RoleMaster, -16);
+  total = '{default: 0};
+  speeds = '{Speed1G, Speed10G};
+  foreach (speeds[i]) begin
+    longint effect[2];
+    longint switch_fs;
+    longint mark;
+    err_clear_irq(1);
+
+    // Between a Follow_Up and the next Sync
+    err_wait_from_master(0, MsgFollowUp, follow_up);
+    wait_cycles(1, 200);
+    fork
+      err_port_write(0, 0, RoleMaster, speeds[i], 1'b0, effect[0]);
+      err_port_write(1, 0, RoleSlave, speeds[i], 1'b0, effect[1]);
+    join
+    reg_expect(1, RegsServoStatus, RegsStatusHoldover, {"SERVO_STATUS right after the change to ",
+                                                         speed_name(speeds[i])});
+    for (int c = 0; c < 2; c++) begin
+      reg_read(c, port_addr(0, PortPdStatus), status);
+      tb_check(status[2:0] == 3'b000 && status[31:16] == 16'd0, $sformatf(
+               "core %0d port 0: PD_STATUS 0x%08h right after the change to %s", c, status,
+               speed_name(speeds[i])));
+    end
+    err_read_rate(1, rate_first);
+    err_switch_link(err_sync_links[0], speeds[i], switch_fs);
+    mark = edge_count[1];
+    err_expect_relock(0, {"the change to ", speed_name(speeds[i])});
+    err_read_rate(1, rate_last);
+    reg_read(1, RegIrqStatus, status);
+    tb_check(status[0] && status[9:8] == 2'b11, $sformatf(
+             "core 1: IRQ_STATUS 0x%08h after the change to %s, expected port 0, LOCK_CHANGE and HOLDOVER_CHANGE",
+             status, speed_name(speeds[i])));
+    err_wait_ticks(8.0);
+    tb_check(err_offers(1, 1, MsgSync, mark) >= 4, $sformatf(
+             "core 1 port 1: %0d Syncs since the change to %s", err_offers(1, 1, MsgSync, mark),
+             speed_name(speeds[i])));
+    for (int c = 0; c < 2; c++) begin
+      ts_stamp_audit_t audit;
+      audit = '{default: 0};
+      audit_responder_stamps(c, 0, switch_fs, now_fs(), audit);
+      $display("core %0d port 0 at %s: %0d t2 (worst %0.6f ns), %0d t3 (worst %0.6f ns)", c,
+               speed_name(speeds[i]), audit.rx_count, audit.rx_worst_ns, audit.tx_count,
+               audit.tx_worst_ns);
+      tb_check(audit.rx_count >= 4 && audit.tx_count >= 4, $sformatf(
+               "core %0d port 0 at %s: %0d t2 and %0d t3 checked", c, speed_name(speeds[i]),
+               audit.rx_count, audit.tx_count));
+      audit_add(total, audit);
+    end
+  end
+  reg_expect(1, RegsServoSteps, 32'd1, "SERVO_STEPS, the first step alone");
+  measure("err_speed_sync_relock", err_relock_worst, "intervals", real'(ErrLockTarget));
+  measure("err_speed_sync_stamp_rx_error", total.rx_worst_ns, "ns", 0.01);
+  measure("err_speed_sync_stamp_tx_error", total.tx_worst_ns, "ns", 0.01);
 endtask

@@ -1,7 +1,9 @@
 // Reset tests
 task automatic run_reset_test(input string name, output bit found);
   found = 1'b1;
-  if (test_name_is(name, "ts_reset_core")) reset_core_test();
+  if (test_name_is(name, "ts_reset_core_sync")) reset_core_sync_test();
+  else if (test_name_is(name, "ts_reset_time_sync")) reset_time_sync_test();
+  else if (test_name_is(name, "ts_reset_core")) reset_core_test();
   else if (test_name_is(name, "ts_reset_time")) reset_time_test();
   else if (test_name_is(name, "ts_reset_first_access")) reset_first_access_test();
   else found = 1'b0;
@@ -413,4 +415,308 @@ task automatic reset_first_access_test();
     capture_now(c);
     tb_check(ptp_checks[c] != 0 && ptp_errors[c] == 0, $sformatf("ptp_time_o of core %0d", c));
   end
+endtask
+
+// Resets of a bridge whose servo is locked to a grandmaster
+
+// Servo words, at reset
+localparam logic [15:0] ResetServoKp = 16'h0A0;
+localparam logic [15:0] ResetServoStatus = 16'h0B8;
+localparam logic [15:0] ResetServoSteps = 16'h0CC;
+localparam logic [15:0] ResetServoStale = 16'h0D0;
+localparam int unsigned ResetAllCounters = 27;
+
+function automatic logic [31:0] reset_servo_value(input logic [15:0] addr);
+  case (addr)
+    16'h0A0: return ServoKpDefault;
+    16'h0A4: return ServoKiDefault;
+    16'h0A8: return StepThreshDefault;
+    16'h0AC: return 32'd65536;
+    16'h0B0: return 32'd262144;
+    16'h0B4: return 32'd3;
+    16'h0B8: return 32'h2;
+    default: return 32'd0;
+  endcase
+endfunction
+
+// ptp_time_o of every cycle moves on by one or two whole nanoseconds
+bit reset_watch_on;
+int unsigned reset_watch_cycles;
+int unsigned reset_watch_jumps;
+
+task automatic reset_watch_continuity(input int c);
+  omp_time_t last;
+  bit have;
+  have = 1'b0;
+  while (reset_watch_on) begin
+    wait_edge(c);
+    if (have) begin
+      longint delta;
+      delta = (longint'(ptp_time[c].sec) - longint'(last.sec)) * 1_000_000_000 +
+          longint'(ptp_time[c].ns) - longint'(last.ns);
+      reset_watch_cycles++;
+      if (delta < 1 || delta > 2) begin
+        reset_watch_jumps++;
+        if (reset_watch_jumps <= ReportLimit) begin
+          tb_fail($sformatf("core %0d cycle %0d: ptp_time_o moved from %0d.%09d to %0d.%09d", c,
+                            edge_count[c] - 1, last.sec, last.ns, ptp_time[c].sec, ptp_time[c].ns));
+        end
+      end
+    end
+    last = ptp_time[c];
+    have = 1'b1;
+  end
+endtask
+
+// The clock unit's registers: LOCAL_INC_FRAC, LOCAL_INC_NS, SYNC_INC_FRAC,
+// SYNC_INC_NS, RATE_LO, RATE_HI and STEP_COUNT
+task automatic reset_read_clock(input int c, output logic [31:0] values[7]);
+  for (int i = 0; i < 6; i++) reg_read(c, RegLocalIncFrac + 16'(4 * i), values[i]);
+  reg_read(c, RegStepCount, values[6]);
+endtask
+
+// The synchronized increment in force is the local one times 1 + y
+function automatic void reset_check_increments(input int c, input logic [31:0] values[7],
+                                               input string when);
+  logic signed [79:0] local_inc;
+  logic signed [79:0] rate;
+  logic signed [79:0] expected;
+  logic [35:0] seen;
+  local_inc = 80'({values[1][3:0], values[0]});
+  rate = 80'(signed'({values[5][7:0], values[4]}));
+  expected = local_inc + ((local_inc * rate) >>> 41);
+  seen = {values[3][3:0], values[2]};
+  $display("core %0d %s: LOCAL_INC 0x%09h, RATE %0d (%0.4f ppm), SYNC_INC 0x%09h", c, when,
+           local_inc[35:0], rate, real'(rate) / 2.0 ** 41 * 1.0e6, seen);
+  tb_check(36'(expected) == seen && values[3][31:4] == 0 && values[1][31:4] == 0 && values[5][31:8] == 0,
+           $sformatf("core %0d %s: SYNC_INC 0x%09h, expected 0x%09h from LOCAL_INC and RATE", c, when,
+                     seen, 36'(expected)));
+  tb_check(rate != 0, $sformatf("core %0d %s: RATE is zero with the servo locked", c, when));
+endfunction
+
+// TIME_CAPTURE, giving the captured edge and the synchronized time in 2^-16 ns
+task automatic reset_capture_sync(input int c, output longint captured_edge, output logic [127:0] units,
+                                  output logic [7:0] steps);
+  logic slverr;
+  logic [31:0] words[5];
+  while (apb_busy[c]) wait_edge(c);
+  apb_busy[c] = 1'b1;
+  wait_edge(c);
+  capture_from(c, slverr, captured_edge);
+  apb_busy[c] = 1'b0;
+  tb_check(!slverr, $sformatf("core %0d: TIME_CAPTURE answered PSLVERR", c));
+  for (int i = 0; i < 5; i++) reg_read(c, RegCapSyncSecHi + 16'(4 * i), words[i]);
+  units = ((128'({words[0][15:0], words[1]}) * 128'd1_000_000_000) + 128'(words[2][29:0])) * 128'd65536 +
+      128'(words[3][15:0]);
+  steps = words[4][7:0];
+endtask
+
+// rst_n of the bridge in mid-traffic with its servo locked. The clock unit
+// keeps its increments and rate, so ptp_time_o runs on; the streams restart
+// with a first word, and the servo locks again without a step.
+task automatic reset_core_sync_test();
+  int cut_port;
+  int unsigned hold;
+  longint reset_fs;
+  longint reset_cycle;
+  longint release_cycle;
+  longint resume_fs;
+  longint edge_before;
+  longint edge_after;
+  logic [127:0] time_before;
+  logic [127:0] time_after;
+  logic [127:0] expected;
+  logic [7:0] steps_before;
+  logic [7:0] steps_after;
+  logic [31:0] clock_before[7];
+  logic [31:0] clock_after[7];
+  logic [31:0] value;
+  ts_frame follow_up;
+  ts_frame next_follow_up;
+  string names[7];
+
+  names = '{"LOCAL_INC_FRAC", "LOCAL_INC_NS", "SYNC_INC_FRAC", "SYNC_INC_NS", "RATE_LO", "RATE_HI",
+            "STEP_COUNT"};
+  err_chain_bring_up(RoleSlave, RoleMaster, -16);
+  reset_watch_on = 1'b1;
+  fork
+    reset_watch_continuity(1);
+  join_none
+
+  // After a result has loaded its rate, and well before the next one
+  err_wait_from_master(0, MsgFollowUp, follow_up);
+  wait_cycles(1, 300);
+  reset_read_clock(1, clock_before);
+  reset_check_increments(1, clock_before, "before the reset");
+  reset_capture_sync(1, edge_before, time_before, steps_before);
+  wait_frame_in_progress(1, now_fs() + pdelay_interval_fs(-16) * 11 / 10, cut_port);
+  tb_check(cut_port >= 0, "no message frame of core 1 was in progress to be cut");
+  assert_reset(1, 1'b1, 1'b0);
+  reset_fs = now_fs();
+  reset_cycle = edge_count[1];
+  hold = $urandom_range(3, 20);
+  $display("rst_n of core 1 low in cycle %0d for %0d cycles, frame on port %0d cut", edge_count[1], hold,
+           cut_port);
+  wait_cycles(1, hold);
+  release_reset(1, 1'b1, 1'b0, release_cycle);
+  first_access_after_core_reset(1, release_cycle, RegClockIdLo);
+
+  // The clock unit as it was, and its time on at the same increment
+  reset_read_clock(1, clock_after);
+  foreach (names[i]) begin
+    tb_check(clock_after[i] == clock_before[i], $sformatf("core 1: %s 0x%08h after rst_n, 0x%08h before",
+                                                          names[i], clock_after[i], clock_before[i]));
+  end
+  reset_check_increments(1, clock_after, "after the reset");
+  reset_capture_sync(1, edge_after, time_after, steps_after);
+  expected = time_before + ((128'(edge_after - edge_before) * 128'({clock_before[3][3:0], clock_before[2]})) >> 16);
+  tb_check(steps_after == steps_before && (time_after == expected || time_after == expected + 1 ||
+                                           time_after + 1 == expected), $sformatf(
+           "core 1: synchronized capture %0d edges after the one before the reset is off by %0d units of 2^-16 ns, step count %0d then %0d",
+           edge_after - edge_before, $signed(time_after - expected), steps_before, steps_after));
+
+  // Everything else at its reset value
+  for (logic [15:0] addr = ResetServoKp; addr <= ResetServoStale; addr += 4) begin
+    reg_expect(1, addr, reset_servo_value(addr), "a servo word after rst_n");
+  end
+  reg_expect(1, RegCtrl, CtrlReset, "CTRL after rst_n");
+  reg_expect(1, RegSyncCtrl, SyncCtrlReset, "SYNC_CTRL after rst_n");
+  reg_expect(1, RegIrqStatus, 32'd0, "IRQ_STATUS after rst_n");
+  reg_expect(1, RegIrqEnable, 32'd0, "IRQ_ENABLE after rst_n");
+  for (int p = 0; p < NumPorts; p++) begin
+    reg_expect(1, port_addr(p, PortCtrl), PortCtrlReset, $sformatf("port %0d PORT_CTRL after rst_n", p));
+    reg_expect(1, port_addr(p, PortPdStatus), 32'd0, $sformatf("port %0d PD_STATUS after rst_n", p));
+    for (int k = 0; k < ResetAllCounters; k++) begin
+      reg_expect(1, port_addr(p, PortCounters + 16'(4 * k)), 32'd0,
+                 $sformatf("port %0d counter %0d after rst_n", p, k));
+    end
+  end
+
+  // Configured again, it locks without a step
+  err_chain_configure(1);
+  resume_fs = now_fs();
+  err_expect_relock(0, "the reset on rst_n");
+  err_wait_ticks(4.0);
+  reg_expect(1, ResetServoSteps, 32'd0, "SERVO_STEPS after the relock");
+  reg_expect(1, RegStepCount, clock_before[6], "STEP_COUNT after the relock");
+  reset_watch_on = 1'b0;
+  wait_cycles(1, 2);
+
+  // The rate read before the reset was still in force when it came: the
+  // next result had not been given
+  next_follow_up = null;
+  for (int i = 0; i < rx_frames[1][0].size(); i++) begin
+    if (next_follow_up == null && rx_frames[1][0][i].is_type(MsgFollowUp) &&
+        rx_frames[1][0][i].end_cycle > follow_up.end_cycle) begin
+      next_follow_up = rx_frames[1][0][i];
+    end
+  end
+  tb_check(next_follow_up == null || next_follow_up.end_cycle + RxReleaseCycles > reset_cycle, $sformatf(
+           "core 1: the reset in cycle %0d came after the next Follow_Up's record", reset_cycle));
+
+  // The cut frame went out with /E/, and every stream started again
+  begin
+    int unsigned ended;
+    ended = 0;
+    for (int i = 0; i < tx_frames[1][cut_port].size(); i++) begin
+      if (tx_frames[1][cut_port][i].error_end && tx_frames[1][cut_port][i].medium_fs > reset_fs) ended++;
+    end
+    tb_check(msg_cut_frames[1][cut_port] == 1 && ended == 1, $sformatf(
+             "port %0d: %0d frames cut by the reset, %0d ended with /E/ on the wire, expected 1", cut_port,
+             msg_cut_frames[1][cut_port], ended));
+  end
+  for (int p = 0; p < 2; p++) begin
+    logic [15:0] ids[$];
+    tb_check(msg_first_offer_after_reset[1][p] >= 0, $sformatf("port %0d: no frame offered after the reset", p));
+    request_sequence(1, p, release_cycle + 2, ids);
+    tb_check(ids.size() >= 3 && ids[0] == PdelaySeqStart, $sformatf(
+             "port %0d: %0d Pdelay_Req after the reset, the first with sequenceId %0d", p, ids.size(),
+             (ids.size() == 0) ? 0 : ids[0]));
+  end
+  tb_check(err_offers(1, 1, MsgSync, release_cycle) >= 4, "core 1 port 1 sent no Syncs after the reset");
+  $display("ptp_time_o of core 1: %0d cycles followed, %0d jumps", reset_watch_cycles, reset_watch_jumps);
+  tb_check(reset_watch_cycles > 10000 && reset_watch_jumps == 0, "ptp_time_o of core 1 through the reset");
+  tb_check(reset_cycles_checked[1] >= hold, $sformatf("%0d reset cycles checked", reset_cycles_checked[1]));
+  measure("ts_reset_core_sync_relock", err_relock_worst, "intervals", real'(ErrLockTarget));
+endtask
+
+// time_rst_n of the bridge with its servo locked: both clocks restart from
+// zero at the reset increment and a rate of 0, the servo's next result is
+// far and steps once, and the servo locks again
+task automatic reset_time_sync_test();
+  int unsigned hold;
+  longint release_cycle;
+  longint release_fs;
+  longint captured_edge;
+  logic [31:0] rdata;
+  logic [31:0] value;
+  logic slverr;
+  real waited;
+  real relock;
+  ts_frame follow_up;
+
+  err_chain_bring_up(RoleSlave, RoleMaster, -16);
+  apb_write(1, ResetServoSteps, 32'd0);
+  reg_expect(1, ResetServoSteps, 32'd0, "SERVO_STEPS after a clear");
+  err_clear_irq(1);
+
+  err_wait_from_master(0, MsgFollowUp, follow_up);
+  wait_cycles(1, 300);
+  assert_reset(1, 1'b0, 1'b1);
+  hold = $urandom_range(40, 80);
+  $display("time_rst_n of core 1 low in cycle %0d for at least %0d cycles", edge_count[1], hold);
+  wait_cycles(1, 2);
+  ptp_check_on[1] = 1'b1;
+
+  // Clock registers refuse, the servo's answer
+  apb_read(1, RegRateLo, rdata, slverr);
+  tb_check(slverr === 1'b1, "RATE_LO read in the clock unit's reset gave no PSLVERR");
+  apb_read(1, RegSyncIncFrac, rdata, slverr);
+  tb_check(slverr === 1'b1, "SYNC_INC_FRAC read in the clock unit's reset gave no PSLVERR");
+  reg_read(1, ResetServoStatus, value);
+  wait_cycles(1, hold);
+  release_reset(1, 1'b0, 1'b1, release_cycle);
+  release_fs = now_fs();
+
+  // A capture in the first cycle out of reset, and the clock unit at reset
+  while (apb_busy[1]) wait_edge(1);
+  apb_busy[1] = 1'b1;
+  wait_until_edge(1, release_cycle + 1);
+  capture_from(1, slverr, captured_edge);
+  apb_busy[1] = 1'b0;
+  tb_check(!slverr, "TIME_CAPTURE in the first cycle after the clock unit's reset answered PSLVERR");
+  if (!slverr) check_capture(1, captured_edge);
+  reg_expect(1, RegRateLo, 32'd0, "RATE_LO after time_rst_n");
+  reg_expect(1, RegRateHi, 32'd0, "RATE_HI after time_rst_n");
+  reg_expect(1, RegSyncIncFrac, LocalIncReset[31:0], "SYNC_INC_FRAC after time_rst_n");
+  reg_expect(1, RegSyncIncNs, {28'd0, LocalIncReset[35:32]}, "SYNC_INC_NS after time_rst_n");
+  reg_expect(1, RegLocalIncFrac, LocalIncReset[31:0], "LOCAL_INC_FRAC after time_rst_n");
+  reg_expect(1, RegStepCount, 32'd0, "STEP_COUNT after time_rst_n");
+  reg_expect(1, ResetServoStatus, err_slave_status(0, 1'b0), "SERVO_STATUS after time_rst_n");
+  wait_until_edge(1, clock_model[1].zero_edge() + 400);
+  ptp_check_on[1] = 1'b0;
+  tb_check(ptp_checks[1] >= 400 && ptp_errors[1] == 0, $sformatf(
+           "core 1: ptp_time_o from zero, %0d cycles checked, %0d wrong", ptp_checks[1], ptp_errors[1]));
+
+  // One step to the grandmaster's time, then the lock
+  err_wait_servo(1, RegsStatusLocked, RegsStatusLocked, real'(ErrLockTarget) + 4.0, waited);
+  tb_check(waited >= 0.0, "core 1: the servo did not lock again after time_rst_n");
+  relock = real'(now_fs() - release_fs) / real'(err_tick_fs_value);
+  $display("core 1: locked %0.2f intervals after time_rst_n rose", relock);
+  err_wait_ticks(8.0);
+  reg_expect(1, ResetServoSteps, 32'd1, "SERVO_STEPS after the relock");
+  reg_expect(1, RegStepCount, 32'd1, "STEP_COUNT after the relock");
+  reg_expect(1, ResetServoStatus, err_slave_status(0, 1'b1), "SERVO_STATUS after the relock");
+  reg_read(1, RegIrqStatus, value);
+  tb_check(value[8], $sformatf("core 1: IRQ_STATUS 0x%08h after time_rst_n, LOCK_CHANGE clear", value));
+  begin
+    longint edge_now;
+    logic [127:0] units;
+    logic [7:0] steps;
+    reset_capture_sync(1, edge_now, units, steps);
+    tb_check(units >= 128'd1_766_000_000 * 128'd1_000_000_000 * 128'd65536 && steps == 8'd1, $sformatf(
+             "core 1: synchronized time %0d s with step count %0d after the relock",
+             units / (128'd1_000_000_000 * 128'd65536), steps));
+  end
+  measure("ts_reset_time_sync_relock", relock, "intervals", real'(ErrLockTarget));
 endtask
