@@ -15,6 +15,7 @@ task automatic run_errors_test(input string name, output bit found);
   else if (test_name_is(name, "err_lost_slave")) err_lost_slave_test();
   else if (test_name_is(name, "err_egress_sync")) err_egress_sync_test();
   else if (test_name_is(name, "err_speed_sync")) err_speed_sync_test();
+  else if (test_name_is(name, "err_capable_slave")) err_capable_slave_test();
   else if (test_name_is(name, "speed_change")) err_speed_change_test();
   else if (test_name_is(name, "eight_ports")) err_eight_ports_test();
   else found = 1'b0;
@@ -3167,4 +3168,70 @@ task automatic err_speed_sync_test();
   measure("err_speed_sync_relock", err_relock_worst, "intervals", real'(ErrLockTarget));
   measure("err_speed_sync_stamp_rx_error", total.rx_worst_ns, "ns", 0.01);
   measure("err_speed_sync_stamp_tx_error", total.tx_worst_ns, "ns", 0.01);
+endtask
+
+// Two more reasons for the Slave port to lose asCapable, each followed by
+// holdover and a relock: a second Pdelay_Resp to one of its requests, and a
+// meanLinkDelay above PD_DELAY_THRESH
+task automatic err_capable_slave_test();
+  int unsigned multiple_before;
+  int unsigned multiple_after;
+  int unsigned high_before;
+  int unsigned high_after;
+  int unsigned steps_before;
+  int unsigned holdover_seen;
+  logic [31:0] value;
+  logic [31:0] status;
+  ts_frame request;
+  ts_ptp_msg message;
+  real waited;
+
+  err_chain_bring_up(RoleSlave, RoleMaster, -16);
+  reg_read(1, RegsServoSteps, value);
+  steps_before = value;
+  err_clear_irq(1);
+
+  // A second responder answers one request
+  err_read_counter(1, 0, CntPdMultiple, multiple_before);
+  err_wait_request(1, 0, request);
+  message = err_response(1, 0, MsgPdelayResp, request.ptp.seq_id);
+  err_send_message(1, 0, message);
+  err_wait_servo(1, '1, RegsStatusHoldover, 2.0, waited);
+  tb_check(waited >= 0.0, "core 1: no holdover after a second Pdelay_Resp at the Slave port");
+  err_read_counter(1, 0, CntPdMultiple, multiple_after);
+  tb_check(multiple_after - multiple_before == 1, $sformatf(
+           "core 1 port 0: PD_MULTIPLE went up by %0d for one second response", multiple_after - multiple_before));
+  reg_read(1, RegIrqStatus, status);
+  tb_check(status[0] && status[9], $sformatf(
+           "core 1: IRQ_STATUS 0x%08h after a second response, expected port 0 and HOLDOVER_CHANGE", status));
+  err_expect_relock(0, "a second response");
+  err_clear_irq(1);
+
+  // A threshold below the link's delay, then back
+  err_read_counter(1, 0, CntPdDelayHigh, high_before);
+  apb_write(1, RegPdDelayThresh, 32'(links[err_sync_links[0]].delay_fs[0] / FsPerNs) - 20);
+  holdover_seen = 0;
+  for (int i = 0; i < 48; i++) begin
+    wait_us(real'(err_tick_fs_value) / 16.0e9);
+    reg_read(1, RegsServoStatus, value);
+    if (value == RegsStatusHoldover) holdover_seen++;
+  end
+  err_read_counter(1, 0, CntPdDelayHigh, high_after);
+  reg_read(1, port_addr(0, PortPdStatus), status);
+  tb_check(holdover_seen >= 40 && status[0] == 1'b0 && high_after - high_before >= 2, $sformatf(
+           "core 1: holdover at %0d of 48 reads, PD_STATUS 0x%08h, PD_DELAY_HIGH +%0d with the threshold below the delay",
+           holdover_seen, status, high_after - high_before));
+  reg_read(1, RegIrqStatus, status);
+  tb_check(status[0] && status[9:8] == 2'b11, $sformatf(
+           "core 1: IRQ_STATUS 0x%08h after a delay above the threshold, expected port 0, LOCK_CHANGE and HOLDOVER_CHANGE",
+           status));
+  err_clear_irq(1);
+  apb_write(1, RegPdDelayThresh, 32'(ErrThreshNs));
+  err_read_counter(1, 0, CntPdDelayHigh, high_before);
+  err_expect_relock(0, "the threshold was raised again");
+  err_read_counter(1, 0, CntPdDelayHigh, high_after);
+  tb_check(high_after == high_before, $sformatf("core 1 port 0: PD_DELAY_HIGH went on counting, %0d to %0d",
+                                                high_before, high_after));
+  reg_expect(1, RegsServoSteps, steps_before, "SERVO_STEPS, no step through the holdovers");
+  measure("err_capable_slave_relock", err_relock_worst, "intervals", real'(ErrLockTarget));
 endtask
