@@ -2044,6 +2044,22 @@ task automatic err_delay_negative_test();
     end
   end
   tb_check(saturated == 4, "the saturated delay was checked too few times");
+
+  // LINK_DELAY_HI latched by a read of the low word while t3 goes back in
+  // step, so that the delay turns positive
+  reg_read(0, port_addr(0, PortLinkDelayLo), delay_low);
+  err_t3_shift_units = 0;
+  err_run_intervals(3);
+  reg_read(0, port_addr(0, PortLinkDelayHi), delay_high);
+  tb_check(delay_high == 32'h80, $sformatf("LINK_DELAY_HI latched by a read of LINK_DELAY_LO 0x%08h reads 0x%08h",
+                                          delay_low, delay_high));
+  reg_read(0, port_addr(0, PortLinkDelayHi), delay_high);
+  tb_check(delay_high == 32'h0, $sformatf(
+           "LINK_DELAY_HI without a latch reads 0x%08h once the delay is positive again", delay_high));
+  reg_read(0, port_addr(0, PortLinkDelayLo), delay_low);
+  reg_read(0, port_addr(0, PortLinkDelayHi), delay_high);
+  tb_check(delay_high == 32'h0 && delay_low != 32'h0 && delay_low[31] == 1'b0, $sformatf(
+           "LINK_DELAY reads 0x%02h_%08h with t3 back in step", delay_high[7:0], delay_low));
   $display("negative delay: %0d saturated readings checked, %0d answers", saturated,
            err_script_answers);
   tb_check(err_script_answers >= 10, $sformatf("the scripted responder answered %0d requests",

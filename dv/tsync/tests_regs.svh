@@ -1617,6 +1617,19 @@ task automatic clock_host_test();
     clock_check_capture(c, captured_edge, "capture after a backward step of whole nanoseconds");
   end
 
+  // SYNC_INC_NS latched by a read of SYNC_INC_FRAC while a trim of -400 ppm
+  // takes the increment below 2 ns
+  reg_read(c, RegSyncIncFrac, rdata);
+  tb_check(rdata == 32'd0, $sformatf("SYNC_INC_FRAC 0x%08h at an increment of 2 ns", rdata));
+  trim = -int'(2199023255552.0 * 400.0e-6);
+  clock_rate_write(c, RegTrim, trim, setup_cycle);
+  clock_rate = 40'(trim);
+  wait_cycles(c, 400);
+  reg_expect(c, RegSyncIncNs, 32'd2, "SYNC_INC_NS latched by a read of SYNC_INC_FRAC");
+  reg_expect(c, RegSyncIncNs, 32'd1, "SYNC_INC_NS without a latch after a trim of -400 ppm");
+  clock_find_rate_edge(c, setup_cycle, regs_sync_increment(clock_local_inc, clock_rate), "trim below 2 ns");
+  clock_expect_rate(c, clock_rate, "trim below 2 ns");
+
   wait_cycles(c, 100);
   $display("ptp_time_o: %0d cycles checked, %0d held cycles left unchecked", clock_checks,
            clock_held_skipped);
