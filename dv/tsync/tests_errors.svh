@@ -2833,7 +2833,9 @@ task automatic err_role_sync_test();
   ts_frame sync;
   ts_frame arrival;
   ts_frame master_sync;
+  ts_frame follow_up;
   ts_frame on_wire;
+  logic [31:0] offset_low;
 
   err_chain_bring_up(RoleSlave, RoleMaster, -16);
   reg_expect(1, RegsServoStatus, err_slave_status(0, 1'b1), "SERVO_STATUS locked on port 0");
@@ -2929,9 +2931,38 @@ task automatic err_role_sync_test();
            err_offers(1, 0, MsgSync, mark), err_offers(1, 0, MsgFollowUp, mark)));
   err_clear_irq(1);
 
-  // Slave to Passive: holdover, and no Master port sends
+  // Slave to Passive while the Sync receipt job of a pair runs, which
+  // starts 5 cycles after the Follow_Up's record and answers 36 cycles
+  // later. Its answer is dropped, so OFFSET keeps the last result and the
+  // Master Sync of that pair gets no Follow_Up. Then holdover, and no
+  // Master port sends.
+  err_wait_from_master(1, MsgSync, arrival);
+  reg_read(1, RegsOffsetLo, offset_low);
+  err_wait_from_master(1, MsgFollowUp, follow_up);
+  tb_check(follow_up.ptp.seq_id == arrival.ptp.seq_id, $sformatf(
+           "core 1 port 1: Follow_Up %0d came after Sync %0d", follow_up.ptp.seq_id, arrival.ptp.seq_id));
+  wait_until_edge(1, follow_up.end_cycle + RxReleaseCycles + 8);
   err_bridge_role_write(1, RolePassive, 1'b1, "Slave to Passive", effect);
+  tb_check(effect > follow_up.end_cycle + RxReleaseCycles + 5 &&
+           effect < follow_up.end_cycle + RxReleaseCycles + 41, $sformatf(
+           "core 1 port 1: the change in cycle %0d missed the Sync receipt job of the Follow_Up released in cycle %0d",
+           effect, follow_up.end_cycle + RxReleaseCycles));
   reg_expect(1, RegsServoStatus, RegsStatusHoldover, "SERVO_STATUS right after the Slave became Passive");
+  reg_expect(1, RegsOffsetLo, offset_low, "OFFSET_LO after a change during the Sync receipt job");
+  master_sync = null;
+  for (int i = 0; i < msg_log[1][0].size(); i++) begin
+    if (master_sync == null && msg_log[1][0][i].ptp != null && msg_log[1][0][i].ptp.msg_type == MsgSync &&
+        msg_log[1][0][i].offer_cycle > arrival.end_cycle + RxReleaseCycles) begin
+      master_sync = msg_log[1][0][i];
+    end
+  end
+  tb_check(master_sync != null && master_sync.offer_cycle < effect, $sformatf(
+           "core 1 port 0: no Master Sync for the Slave Sync %0d", arrival.ptp.seq_id));
+  if (master_sync != null) begin
+    tb_check(!err_offered_seq(1, 0, MsgFollowUp, master_sync.ptp.seq_id, master_sync.offer_cycle), $sformatf(
+             "core 1 port 0: Follow_Up %0d sent although the job of its Slave pair was dropped",
+             master_sync.ptp.seq_id));
+  end
   err_read_rate(1, rate_first);
   err_wait_ticks(4.0);
   for (int p = 0; p < 2; p++) begin
@@ -3226,6 +3257,8 @@ task automatic err_capable_slave_test();
   // A threshold below the link's delay, then back
   err_read_counter(1, 0, CntPdDelayHigh, high_before);
   apb_write(1, RegPdDelayThresh, 32'(links[err_sync_links[0]].delay_fs[0] / FsPerNs) - 20);
+  // The port stays Slave until its next exchange completes, up to a tick
+  // after the write
   holdover_seen = 0;
   for (int i = 0; i < 48; i++) begin
     wait_us(real'(err_tick_fs_value) / 16.0e9);
@@ -3234,7 +3267,8 @@ task automatic err_capable_slave_test();
   end
   err_read_counter(1, 0, CntPdDelayHigh, high_after);
   reg_read(1, port_addr(0, PortPdStatus), status);
-  tb_check(holdover_seen >= 40 && status[0] == 1'b0 && high_after - high_before >= 2, $sformatf(
+  tb_check(holdover_seen >= 28 && value == RegsStatusHoldover && status[0] == 1'b0 &&
+           high_after - high_before >= 2, $sformatf(
            "core 1: holdover at %0d of 48 reads, PD_STATUS 0x%08h, PD_DELAY_HIGH +%0d with the threshold below the delay",
            holdover_seen, status, high_after - high_before));
   reg_read(1, RegIrqStatus, status);
