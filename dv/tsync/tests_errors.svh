@@ -3102,7 +3102,6 @@ task automatic err_egress_sync_test();
   int unsigned counts_before[2][5];
   int unsigned counts_after[2][5];
   int unsigned kinds[5];
-  logic [31:0] status;
 
   err_chain_bring_up(RoleSlave, RoleMaster, -14);
   apb_write(0, RegPdCtrl, {16'd0, 8'd2, 4'(ErrAllowedLost), 4'(ErrWindow)});
@@ -3158,8 +3157,6 @@ task automatic err_speed_sync_test();
   ts_stamp_audit_t total;
   ts_frame follow_up;
   logic [31:0] status;
-  logic [39:0] rate_first;
-  logic [39:0] rate_last;
 
   err_chain_bring_up(RoleSlave, RoleMaster, -16);
   total = '{default: 0};
@@ -3185,11 +3182,9 @@ task automatic err_speed_sync_test();
                "core %0d port 0: PD_STATUS 0x%08h right after the change to %s", c, status,
                speed_name(speeds[i])));
     end
-    err_read_rate(1, rate_first);
     err_switch_link(err_sync_links[0], speeds[i], switch_fs);
     mark = edge_count[1];
     err_expect_relock(0, {"the change to ", speed_name(speeds[i])});
-    err_read_rate(1, rate_last);
     reg_read(1, RegIrqStatus, status);
     tb_check(status[0] && status[9:8] == 2'b11, $sformatf(
              "core 1: IRQ_STATUS 0x%08h after the change to %s, expected port 0, LOCK_CHANGE and HOLDOVER_CHANGE",

@@ -520,7 +520,6 @@ task automatic reset_core_sync_test();
   longint reset_fs;
   longint reset_cycle;
   longint release_cycle;
-  longint resume_fs;
   longint edge_before;
   longint edge_after;
   logic [127:0] time_before;
@@ -530,7 +529,6 @@ task automatic reset_core_sync_test();
   logic [7:0] steps_after;
   logic [31:0] clock_before[7];
   logic [31:0] clock_after[7];
-  logic [31:0] value;
   ts_frame follow_up;
   ts_frame next_follow_up;
   string names[7];
@@ -594,7 +592,6 @@ task automatic reset_core_sync_test();
 
   // Configured again, it locks without a step
   err_chain_configure(1);
-  resume_fs = now_fs();
   err_expect_relock(0, "the reset on rst_n");
   err_wait_ticks(4.0);
   reg_expect(1, ResetServoSteps, 32'd0, "SERVO_STEPS after the relock");
