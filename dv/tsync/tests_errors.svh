@@ -2999,6 +2999,20 @@ task automatic err_role_sync_test();
   tb_check(err_offers(1, 1, MsgSync, mark) >= 2 && err_offers(1, 1, MsgFollowUp, mark) >= 2, $sformatf(
            "core 1 port 1: %0d Syncs and %0d Follow_Ups after Disabled to Master",
            err_offers(1, 1, MsgSync, mark), err_offers(1, 1, MsgFollowUp, mark)));
+  err_clear_irq(1);
+
+  // Slave to Disabled and back: holdover, nothing sent on port 0 and no
+  // Master Sync on port 1
+  err_bridge_role_write(0, RoleDisabled, 1'b1, "Slave to Disabled", effect);
+  reg_expect(1, RegsServoStatus, RegsStatusHoldover, "SERVO_STATUS right after the Slave was Disabled");
+  err_wait_ticks(4.0);
+  tb_check(err_offers_any(1, 0, effect) == 0 && err_offers(1, 1, MsgSync, effect + 64) == 0, $sformatf(
+           "core 1: %0d frames on Disabled port 0 and %0d Syncs on port 1 with no Slave",
+           err_offers_any(1, 0, effect), err_offers(1, 1, MsgSync, effect + 64)));
+  regs_expect_irq_servo(1, 3'b011, "after the Slave was Disabled");
+  err_clear_irq(1);
+  err_bridge_role_write(0, RoleSlave, 1'b0, "Disabled to Slave", effect);
+  err_expect_relock(0, "the Slave came back from Disabled");
   reg_expect(1, RegsServoStatus, err_slave_status(0, 1'b1), "SERVO_STATUS at the end");
   reg_expect(1, RegsServoSteps, steps_locked, "SERVO_STEPS, no step through the changes");
   for (int p = 0; p < 2; p++) begin
