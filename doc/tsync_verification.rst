@@ -182,8 +182,10 @@ time as a MEASURE line against the target of 32 intervals.
        no Follow_Up. Holdover follows with ``RATE`` kept.
    * - Disabled and back
      - ``role_changes``, ``err_role_sync``
-     - Nothing is sent while Disabled, ``PD_STATUS`` reads 0 and the servo is
-       not touched. Peer delay and the Syncs start again afterwards.
+     - Nothing is sent while Disabled and ``PD_STATUS`` reads 0. A Disabled
+       Master port leaves the servo untouched, a Disabled Slave port puts it
+       in holdover with no Master port sending. Peer delay, the Syncs and the
+       lock come back afterwards.
    * - Speed change
      - ``speed_change``, ``err_speed_sync``
      - Both ends of a link at 1, 2.5 and 10 Gb/s with an exchange open, which
