@@ -82,8 +82,9 @@ Sync path and the servo locked (``err_role_sync``, ``err_lost_slave``,
 ``ts_reset_core_sync`` and ``ts_reset_time_sync``). In them core 0 is the
 grandmaster on two links and core 1 a bridge, with Syncs every 2^-16 s
 (2^-14 s in ``err_egress_sync``). They read ``SERVO_STATUS``, the servo's
-interrupt bits and the counters from the registers, and print the relock
-time as a MEASURE line against the target of 32 intervals.
+interrupt bits and the counters from the registers. Each one whose servo
+loses its lock prints the relock time as a MEASURE line against the target
+of 32 intervals.
 
 .. list-table::
    :header-rows: 1
