@@ -2797,22 +2797,23 @@ task automatic err_bridge_role_write(input int p, input omp_ts_role_e role, inpu
 endtask
 
 // The new Slave port takes over once asCapable, holdover ends at its first
-// result and the servo locks again. Returns the ticks from the end of
-// holdover to the lock.
+// result and the servo locks again. The relock counts in sync intervals
+// from the call, which comes right after the change.
 task automatic err_expect_relock(input int p, input string what);
   real waited;
   real relock;
+  longint start_fs;
+  start_fs = now_fs();
   err_wait_servo(1, RegsStatusSlaveValid | ErrSlavePortMask, RegsStatusSlaveValid | (32'(p) << 4), 12.0,
                  waited);
   tb_check(waited >= 0.0, $sformatf("core 1: port %0d never became the Slave port after %s", p, what));
   err_wait_servo(1, RegsStatusHoldover, 32'd0, real'(3 << (err_sync_log + 16)) + 2.0, waited);
   tb_check(waited >= 0.0, $sformatf("core 1: holdover did not end after %s", what));
   err_wait_servo(1, RegsStatusLocked, RegsStatusLocked, real'(ErrLockTarget << (err_sync_log + 16)) + 4.0,
-                 relock);
-  tb_check(relock >= 0.0, $sformatf("core 1: the servo did not lock again after %s", what));
-  relock = relock / real'(1 << (err_sync_log + 16));
-  $display("core 1: Slave on port %0d after %s, locked %0.2f intervals after holdover ended", p, what,
-           relock);
+                 waited);
+  tb_check(waited >= 0.0, $sformatf("core 1: the servo did not lock again after %s", what));
+  relock = real'(now_fs() - start_fs) / real'(err_tick_fs_value) / real'(1 << (err_sync_log + 16));
+  $display("core 1: Slave on port %0d after %s, locked %0.2f intervals after the change", p, what, relock);
   if (relock > err_relock_worst) err_relock_worst = relock;
   reg_expect(1, RegsServoStatus, err_slave_status(p, 1'b1), {"SERVO_STATUS after ", what});
 endtask
@@ -3036,6 +3037,9 @@ task automatic err_lost_slave_test();
   int unsigned not_capable;
   int unsigned not_locked;
   int unsigned holdover_seen;
+  longint holdover_fs;
+  longint relocked_fs;
+  real relock;
   logic [31:0] status;
   logic [31:0] servo;
   ts_frame request;
@@ -3076,16 +3080,24 @@ task automatic err_lost_slave_test();
   for (int i = 0; i < ErrAllowedLost + 2; i++) links[link].drop_next(toward, int'(MsgPdelayResp));
   not_capable = 0;
   holdover_seen = 0;
-  for (int i = 0; i < 112; i++) begin
+  holdover_fs = -1;
+  relocked_fs = -1;
+  for (int i = 0; i < 160; i++) begin
     wait_us(real'(err_tick_fs_value) / 16.0e9);
     reg_read(1, port_addr(0, PortPdStatus), status);
     reg_read(1, RegsServoStatus, servo);
     if (!status[0]) not_capable++;
-    if (servo == RegsStatusHoldover) holdover_seen++;
+    if (servo == RegsStatusHoldover) begin
+      holdover_seen++;
+      if (holdover_fs < 0) holdover_fs = now_fs();
+    end
+    if (holdover_fs >= 0 && relocked_fs < 0 && servo == err_slave_status(0, 1'b1)) relocked_fs = now_fs();
   end
-  tb_check(not_capable >= 8 && holdover_seen >= 8, $sformatf(
-           "core 1 port 0: not asCapable at %0d and in holdover without Slave at %0d of 112 reads, %0d lost in a row",
-           not_capable, holdover_seen, ErrAllowedLost + 2));
+  tb_check(not_capable >= 8 && holdover_seen >= 8 && relocked_fs >= 0, $sformatf(
+           "core 1 port 0: not asCapable at %0d and in holdover without Slave at %0d of 160 reads, %0d lost in a row, %0s",
+           not_capable, holdover_seen, ErrAllowedLost + 2, (relocked_fs >= 0) ? "locked again" : "not locked again"));
+  if (relocked_fs >= 0) err_relock_worst = real'(relocked_fs - holdover_fs) / real'(err_tick_fs_value);
+  $display("core 1: locked %0.2f intervals after holdover was first read", err_relock_worst);
   err_read_counter(1, 0, CntPdLost, lost_after);
   tb_check(lost_after - lost_before == ErrAllowedLost + 2, $sformatf(
            "core 1 port 0: PD_LOST went up by %0d for %0d responses dropped", lost_after - lost_before,
@@ -3093,7 +3105,9 @@ task automatic err_lost_slave_test();
   reg_read(1, RegIrqStatus, status);
   tb_check(status[0] && status[1] == 1'b0, $sformatf(
            "core 1: IRQ_STATUS 0x%08h, expected port 0's asCapable bit alone of the port bits", status));
+  relock = err_relock_worst;
   err_expect_relock(0, "two responses lost beyond the allowed count");
+  err_relock_worst = relock;
   regs_expect_irq_servo(1, 3'b011, "after the relock");
   reg_read(1, port_addr(0, PortPdStatus), status);
   tb_check(status[2:0] == 3'b111 && status[31:16] == 16'd0, $sformatf(
