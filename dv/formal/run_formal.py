@@ -149,7 +149,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=0)
     parser.add_argument("--planted", action="store_true",
                         help="also require every planted bug to fail its proof")
-    parser.add_argument("only", nargs="*", help="tasks as path:task")
+    parser.add_argument("only", nargs="*",
+                        help="tasks as path:task, and with --planted only their planted bugs")
     opts = parser.parse_args()
     build = pathlib.Path(opts.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
@@ -174,6 +175,8 @@ def main():
 
     if opts.planted:
         for row in planted_rows():
+            if opts.only and row["proof"] not in opts.only:
+                continue
             copy = build / "planted" / row["id"]
             error = plant(row, copy)
             if row["proof"] not in found:
