@@ -19,7 +19,8 @@ PLANTED = HERE / "planted_bugs.tsv"
 LIMIT_SECONDS = 900
 
 # One setup per property, each with a proof task (bmc or prove) and a cover
-REQUIRED = ["reassembly/reassembly.sby", "tx_gate.sby", "tx_wait.sby", "frer/frer.sby"]
+REQUIRED = ["reassembly/reassembly.sby", "tx_gate.sby", "tx_wait.sby", "frer/frer.sby",
+            "tsync/clock.sby"]
 
 
 def sby_text(args):

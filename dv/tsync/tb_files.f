@@ -3,3 +3,5 @@ dv/tsync/omp_ts_tb_pkg.sv
 dv/tsync/omp_ts_ref_pkg.sv
 dv/tsync/omp_ts_sync_ref_pkg.sv
 dv/tsync/tb_tsync.sv
+dv/formal/tsync/omp_ts_clock_check.sv
+dv/formal/tsync/omp_ts_clock_check_bind.sv
