@@ -5,3 +5,5 @@ dv/tsync/omp_ts_sync_ref_pkg.sv
 dv/tsync/tb_tsync.sv
 dv/formal/tsync/omp_ts_clock_check.sv
 dv/formal/tsync/omp_ts_clock_check_bind.sv
+dv/formal/tsync/omp_ts_msg_check.sv
+dv/formal/tsync/omp_ts_msg_check_bind.sv
