@@ -7,3 +7,5 @@ dv/formal/tsync/omp_ts_clock_check.sv
 dv/formal/tsync/omp_ts_clock_check_bind.sv
 dv/formal/tsync/omp_ts_msg_check.sv
 dv/formal/tsync/omp_ts_msg_check_bind.sv
+dv/formal/tsync/omp_ts_arith_check.sv
+dv/formal/tsync/omp_ts_arith_check_bind.sv
