@@ -9,3 +9,5 @@ dv/formal/tsync/omp_ts_msg_check.sv
 dv/formal/tsync/omp_ts_msg_check_bind.sv
 dv/formal/tsync/omp_ts_arith_check.sv
 dv/formal/tsync/omp_ts_arith_check_bind.sv
+dv/formal/tsync/omp_ts_service_check.sv
+dv/formal/tsync/omp_ts_service_check_bind.sv
