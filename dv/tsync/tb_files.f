@@ -7,6 +7,8 @@ dv/formal/tsync/omp_ts_clock_check.sv
 dv/formal/tsync/omp_ts_clock_check_bind.sv
 dv/formal/tsync/omp_ts_msg_check.sv
 dv/formal/tsync/omp_ts_msg_check_bind.sv
+dv/formal/tsync/omp_ts_reset_check.sv
+dv/formal/tsync/omp_ts_reset_check_bind.sv
 dv/formal/tsync/omp_ts_arith_check.sv
 dv/formal/tsync/omp_ts_arith_check_bind.sv
 dv/formal/tsync/omp_ts_service_check.sv

@@ -1,0 +1,132 @@
+// Core reset proof: one port, free resets and host writes to the clock registers
+module omp_ts_reset_formal
+  import omp_pkg::*;
+  import omp_ts_pkg::*;
+(
+    input logic        clk_i,
+    input logic        rst_i,
+    input logic        time_rst_i,
+    input logic        access_i,
+    input logic        write_i,
+    input logic [2:0]  register_i,
+    input logic [31:0] wdata_i
+);
+
+  localparam omp_ts_cfg_t Cfg = '{
+      num_ports: 1,
+      window_depth: 2,
+      tick_cycles: 16,
+      clock_period_ps: 1876
+  };
+
+  // Both resets in the first cycle, and later whenever the inputs ask
+  logic init_q = 1'b1;
+  logic rst_n;
+  logic time_rst_n;
+
+  always_ff @(posedge clk_i) begin
+    init_q <= 1'b0;
+  end
+
+  assign rst_n      = !init_q && !rst_i;
+  assign time_rst_n = !init_q && !time_rst_i;
+
+  // Host: CTRL, LOCAL_INC_FRAC, LOCAL_INC_NS, TRIM, SET_NS and TIME_CMD
+  function automatic logic [15:0] register_address(input logic [2:0] register);
+    case (register)
+      3'd0:    return 16'h0008;
+      3'd1:    return 16'h0040;
+      3'd2:    return 16'h0044;
+      3'd3:    return 16'h0058;
+      3'd4:    return 16'h0090;
+      default: return 16'h0098;
+    endcase
+  endfunction
+
+  omp_apb_req_t apb_req;
+  omp_apb_rsp_t apb_rsp;
+  logic         setup_q;
+  logic         access_q;
+
+  always_ff @(posedge clk_i) begin
+    if (init_q) begin
+      setup_q       <= 1'b0;
+      access_q      <= 1'b0;
+      apb_req.pwrite <= 1'b0;
+      apb_req.paddr  <= '0;
+      apb_req.pwdata <= '0;
+    end else if (setup_q) begin
+      setup_q  <= 1'b0;
+      access_q <= 1'b1;
+    end else if (access_q) begin
+      access_q <= !apb_rsp.pready;
+    end else if (access_i) begin
+      setup_q        <= 1'b1;
+      apb_req.pwrite <= write_i;
+      apb_req.paddr  <= register_address(register_i);
+      apb_req.pwdata <= wdata_i;
+    end
+  end
+
+  assign apb_req.psel    = setup_q || access_q;
+  assign apb_req.penable = access_q;
+  assign apb_req.pstrb   = 4'hF;
+  assign apb_req.pprot   = '0;
+
+  // One port with an idle link and a fabric that always takes words
+  omp_time_t       ptp_time;
+  omp_fab_tx_req_t msg_req;
+  omp_fab_tx_rsp_t msg_rsp;
+  logic            irq;
+
+  assign msg_rsp.ready = 1'b1;
+  assign msg_rsp.room  = '1;
+
+  omp_tsync #(
+      .CFG(Cfg)
+  ) u_dut (
+      .clk       (clk_i),
+      .rst_n     (rst_n),
+      .time_rst_n(time_rst_n),
+      .apb_req_i (apb_req),
+      .apb_rsp_o (apb_rsp),
+      .ptp_time_o(ptp_time),
+      .msg_req_o (msg_req),
+      .msg_rsp_i (msg_rsp),
+      .xgmii_tx_i(XgmiiIdleWord),
+      .tx_ce_i   (1'b0),
+      .tx_phase_i('0),
+      .xgmii_rx_i(XgmiiIdleWord),
+      .rx_ce_i   (1'b0),
+      .rx_phase_i('0),
+      .irq_o     (irq)
+  );
+
+  // Reachability: rst_n falls while the servo's increment job is in the
+  // arithmetic unit, or while a host step is on its way in the clock unit,
+  // and the core leaves reset with the spell still quiet, and ptp_time_o is
+  // checked after a cut step
+  logic in_flight_q;
+  logic job_cut_q;
+  logic step_cut_q;
+
+  always_ff @(posedge clk_i) begin
+    in_flight_q <= u_dut.u_servo.job_valid_q && !u_dut.u_servo.job_i.valid;
+    if (init_q || !time_rst_n) begin
+      job_cut_q  <= 1'b0;
+      step_cut_q <= 1'b0;
+    end else if (rst_i) begin
+      job_cut_q  <= job_cut_q || in_flight_q;
+      step_cut_q <= step_cut_q || u_dut.u_clock.step_q.valid;
+    end
+  end
+
+  cover_job_cut_c :
+  cover property (@(posedge clk_i) job_cut_q && u_dut.rst_core_n && u_dut.u_reset_check.quiet);
+  cover_step_cut_c :
+  cover property (@(posedge clk_i) step_cut_q && u_dut.rst_core_n && u_dut.u_reset_check.quiet);
+  cover_time_after_step_cut_c :
+  cover property (@(posedge clk_i) step_cut_q && u_dut.u_reset_check.quiet
+      && u_dut.u_reset_check.age_q >= 3'(u_dut.u_reset_check.SteadyCycles));
+
+endmodule
