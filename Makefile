@@ -15,7 +15,7 @@ include tools/tools.mk
 -include dv/tsync/tests.mk
 -include dv/tsync/ports.mk
 
-.PHONY: all ci lint test test-verilator elab unit coverage model formal mutants mutants-ci mutants-equiv clean
+.PHONY: all ci lint test test-verilator elab unit coverage model formal formal-tsync mutants mutants-ci mutants-equiv clean
 all: lint test elab
 
 ci: lint test elab mutants-ci formal coverage
@@ -92,6 +92,13 @@ model: | $(BUILD)
 # many tasks at a time as make's -j or the cores allow, each with its own limit
 formal: | $(BUILD)
 	cd dv/formal && $(PYTHON) run_formal.py --build $(abspath $(BUILD))/formal --planted
+
+# The same for the time synchronization core's setups alone
+TS_FORMAL_TASKS = $(foreach s,arith clock msg,tsync/$(s).sby:prove tsync/$(s).sby:cover) \
+  $(foreach s,service reset,tsync/$(s).sby:bmc tsync/$(s).sby:cover)
+formal-tsync: | $(BUILD)
+	cd dv/formal && $(PYTHON) run_formal.py --build $(abspath $(BUILD))/formal_tsync --planted \
+	  $(TS_FORMAL_TASKS)
 
 # Deliberate one-line faults, table in dv/mutants/mutants.tsv
 mutants: | $(BUILD)
