@@ -177,7 +177,9 @@ proof must fail on it.
 Under ``make -j2 formal-tsync`` the ten tasks and five planted bugs took 1.9
 minutes on the shared machine and 3.3 core-minutes. The longest task was the
 service cover at 68 s, then the reset bmc at 36 s and the clock proof at
-26 s. The rest took 3 s or less each.
+26 s. The rest took 3 s or less each. Under ``make -j2 formal`` the same
+tasks took within 5 s of these times, and the whole run with the port's
+setups passed in 13.7 minutes.
 
 The proofs leave out some of the Arithmetic section. The wait bounds (420
 cycles for a plain job and 190 for the urgent ones at eight ports) are not
