@@ -730,3 +730,10 @@ job that was in flight when it came is dropped, so y stays 0 until the host
 trims again. The rest
 of the core runs on. A set of the synchronized clock by the host then gives it
 its time again.
+
+The servo sees the clock unit's reset through a two-flop synchronizer,
+because that reset can assert in any phase of the core clock. It stops
+following two cycles after the clock unit enters reset and follows again two
+cycles after the clock unit restarts. A rate or step that it sends in the
+first two cycles is lost in the clock unit's reset, and a rate job that
+answers before it follows again is dropped.

@@ -57,11 +57,23 @@ module omp_ts_servo
     SeqLimit
   } seq_e;
 
+  // The clock unit's reset asserts at any time against our clock, so we look
+  // at it only through a synchronizer. Whatever reaches the clock unit in the
+  // two cycles before we see the reset is lost in its reset.
+  logic clock_running;
+
+  omp_sync u_clock_running (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (time_rst_ni),
+      .q_o   (clock_running)
+  );
+
   // Modes
   logic following;
   logic trim_taken;
 
-  assign following  = !ctrl_i.grandmaster && time_rst_ni;
+  assign following  = !ctrl_i.grandmaster && clock_running;
   assign trim_taken = trim_i.valid && ctrl_i.grandmaster;
 
   // Holdover as the Sync unit reports it. It reads high from reset, as the
@@ -404,7 +416,7 @@ module omp_ts_servo
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       target_rate_q <= '0;
-    end else if (!time_rst_ni) begin
+    end else if (!clock_running) begin
       target_rate_q <= '0;
     end else begin
       target_rate_q <= latest_rate;
@@ -418,7 +430,7 @@ module omp_ts_servo
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       clock_reset_q <= 1'b0;
-    end else if (!time_rst_ni) begin
+    end else if (!clock_running) begin
       clock_reset_q <= 1'b1;
     end else if (issue_inc || issue_servo) begin
       clock_reset_q <= 1'b0;
@@ -440,7 +452,7 @@ module omp_ts_servo
       end else if (answer) begin
         job_valid_q <= 1'b0;
       end
-      pending_q <= inc_waiting && !issue_inc && time_rst_ni;
+      pending_q <= inc_waiting && !issue_inc && clock_running;
     end
   end
 
@@ -474,7 +486,7 @@ module omp_ts_servo
   omp_ts_inc_t  rate_inc_q;
   omp_ts_rate_t rate_load_rate_q;
 
-  assign stale = latest_inc != job_first_q[IncWidth-1:0] || clock_reset_q || !time_rst_ni;
+  assign stale = latest_inc != job_first_q[IncWidth-1:0] || clock_reset_q || !clock_running;
   assign load  = answer && job_kind_q == JobIncrement && !job_i.error && !stale;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
