@@ -37,7 +37,8 @@ module omp_ts_pdelay
   localparam int unsigned Depth = CFG.window_depth;
   localparam int unsigned IndexWidth = $clog2(Depth);
   localparam int unsigned CountWidth = $clog2(Depth + 1);
-  localparam int unsigned TimerWidth = 20;
+  localparam int unsigned TimerWidth = TickLog + LogIntervalMax + 1;
+  localparam int unsigned ShiftWidth = $clog2(TimerWidth);
   localparam int unsigned DelayWidth = 40;
   localparam logic [15:0] PortNumber = 16'(PortIndex + 1);
   localparam logic [15:0] FractionLimit = 16'hFFFF;
@@ -79,14 +80,13 @@ module omp_ts_pdelay
       .egress_timeout_o(resp_egress_timeout)
   );
 
-  // Interval timer: the first exchange at the first tick, then one every
-  // 2^(16 + log) ticks
+  // Interval timer, the first exchange at the first tick
   logic [TimerWidth-1:0] timer_q;
   logic [TimerWidth-1:0] interval_ticks;
   logic                  start;
-  logic [           4:0] shift;
+  logic [ShiftWidth-1:0] shift;
 
-  assign shift = 5'(16 + int'(port_ctrl_i.log_pdelay_interval));
+  assign shift = ShiftWidth'(TickLog + int'(port_ctrl_i.log_pdelay_interval));
   assign interval_ticks = TimerWidth'(1) << shift;
   assign start = enable && !restart && tick_i && timer_q == '0;
 

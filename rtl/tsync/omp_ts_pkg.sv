@@ -430,6 +430,10 @@ package omp_ts_pkg;
   localparam int LogIntervalMin = -16;
   localparam int LogIntervalMax = 3;
 
+  // Interval ticks in a second, as a power of two. An interval of log L
+  // lasts 2^(TickLog + L) ticks.
+  localparam int unsigned TickLog = 16;
+
   // neighborRateRatio bound, 2^-12 (244 ppm) in 2^-41. Two oscillators at
   // +100 and -100 ppm are already 200.02 ppm apart, so a bound of exactly
   // 200 ppm would refuse the very links it is meant for.

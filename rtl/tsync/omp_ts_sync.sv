@@ -33,13 +33,13 @@ module omp_ts_sync
 );
 
   localparam int unsigned NumPorts = CFG.num_ports;
-  localparam int unsigned IntervalWidth = 16 + LogIntervalMax;
+  localparam int unsigned IntervalWidth = TickLog + LogIntervalMax;
 
   // Sync interval as the low bits of a tick count
   function automatic logic [IntervalWidth-1:0] interval_mask(input logic signed [7:0] log_interval);
     logic [IntervalWidth-1:0] mask;
     for (int b = 0; b < IntervalWidth; b++) begin
-      mask[b] = b < 16 + int'(log_interval);
+      mask[b] = b < TickLog + int'(log_interval);
     end
     return mask;
   endfunction

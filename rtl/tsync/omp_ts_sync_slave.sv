@@ -10,7 +10,7 @@ module omp_ts_sync_slave
   import omp_ts_pkg::*;
 #(
     parameter omp_ts_cfg_t CFG = OmpTsDefaultCfg,
-    parameter int unsigned IntervalWidth = 16 + LogIntervalMax
+    parameter int unsigned IntervalWidth = TickLog + LogIntervalMax
 ) (
     input  logic                                    clk_i,
     input  logic                                    rst_ni,
