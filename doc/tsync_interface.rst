@@ -720,7 +720,8 @@ Port counters
    * - 21
      - 0xD4
      - ``PD_BAD_CORRECTION``
-     - Responses dropped for a correctionField out of range
+     - Responses dropped for a correctionField out of range or a timestamp's
+       nanoseconds of 10^9 or more
    * - 22
      - 0xD8
      - ``SYNC_FU_NO_MATCH``

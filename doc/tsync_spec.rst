@@ -299,7 +299,8 @@ and requestingPortIdentity match and its sourcePortIdentity is that of the
 Pdelay_Resp. t3 is its responseOriginTimestamp plus its correctionField. The
 core takes a correctionField of a Pdelay_Resp or Pdelay_Resp_Follow_Up only
 within 0 to 65535 (below 1 ns, the fraction that a two-step responder sends).
-A record outside that range counts ``PD_BAD_CORRECTION`` and is dropped. A
+A record outside that range, or one whose timestamp has 10^9 nanoseconds or
+more, counts ``PD_BAD_CORRECTION`` and is dropped. A
 response or follow-up that matches no open exchange, or comes from this
 core's own clock identity, counts ``PD_NO_MATCH`` and is dropped. A second
 Pdelay_Resp to one request counts ``PD_MULTIPLE`` and clears asCapable.

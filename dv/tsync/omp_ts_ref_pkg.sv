@@ -489,7 +489,8 @@ package omp_ts_ref_pkg;
     endfunction
 
     function bit correction_bad(input ts_ptp_msg message);
-      return message.correction < 0 || message.correction > 65535;
+      return message.correction < 0 || message.correction > 65535 ||
+          message.body_ns >= 32'd1_000_000_000;
     endfunction
 
     function void receive_response(input ts_ptp_msg message, input omp_ts_stamp_t ingress);

@@ -41,7 +41,6 @@ module omp_ts_pdelay
   localparam int unsigned ShiftWidth = $clog2(TimerWidth);
   localparam int unsigned DelayWidth = 40;
   localparam logic [15:0] PortNumber = 16'(PortIndex + 1);
-  localparam logic [15:0] FractionLimit = 16'hFFFF;
 
   // Enable, and a restart on any change of role or speed
   logic         enable;
@@ -478,7 +477,7 @@ module omp_ts_pdelay
     if (delay_new_q && !multiple_q) begin
       as_capable_d = !delay_high && lost_count_q <= 16'(ctrl_i.allowed_lost);
     end
-    if (lost && lost_count_q + 1'b1 > 16'(ctrl_i.allowed_lost)) begin
+    if (lost && lost_count_q >= 16'(ctrl_i.allowed_lost)) begin
       as_capable_d = 1'b0;
     end
     if (multiple_event) begin
@@ -551,8 +550,7 @@ module omp_ts_pdelay
     msg_i.ingress_steps,
     msg_i.body_time.ns[31:NsWidth],
     job_i.value,
-    job_i.stamp,
-    FractionLimit
+    job_i.stamp
   };
 
 `ifndef SYNTHESIS
