@@ -365,17 +365,14 @@ module omp_ts_sync_slave
   logic [IntervalWidth-1:0] since_ticks_q;
   logic                     since_skip_q;
   logic [ TimeoutWidth-1:0] since_intervals_q;
-  logic [ TimeoutWidth-1:0] timeout_limit;
   logic                     interval_done;
   logic                     timeout_start;
   logic                     holdover_q;
 
-  assign timeout_limit = servo_ctrl_i.sync_timeout == '0 ? TimeoutWidth'(1) :
-      servo_ctrl_i.sync_timeout;
   assign interval_done = tick_i && !since_skip_q &&
       (since_ticks_q & interval_mask_i) == interval_mask_i;
   assign timeout_start = slave_valid_q && !changed && !usable && !timeout_q && interval_done &&
-      since_intervals_q + 1'b1 >= timeout_limit;
+      since_intervals_q + 1'b1 >= servo_ctrl_i.sync_timeout;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -536,6 +533,8 @@ module omp_ts_sync_slave
       answered && job_stale_q |=> !result_o.valid && !receipt_valid_o);
   holdover_on_timeout_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) timeout_q |-> holdover_q);
+  timeout_set_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) servo_ctrl_i.sync_timeout != '0);
   // verilog_format: on
 `endif
 
