@@ -277,7 +277,8 @@ in the same way. A newer Pdelay_Req abandons a response in progress, and a
 request still waiting at the frame builder is replaced by the newer one. If
 t3 has not come back at the ``PD_CTRL.EGRESS_TIMEOUT``-th tick after the
 builder took the Pdelay_Resp, the response is abandoned and
-``PD_EGRESS_TIMEOUT`` counts.
+``PD_EGRESS_TIMEOUT`` counts. A time-out that the host lowers below the ticks
+already counted runs out at the next tick, here and at the Master ports.
 
 Initiator
 ~~~~~~~~~

@@ -111,7 +111,7 @@ module omp_ts_sync_master
   assign start       = active && (trigger_i || pending_q);
   assign req_free    = !req_q.valid || msg_ack_i;
   assign sync_unsent = state_q == MasterStamp && req_q.valid;
-  assign expired     = tick_i && ticks_q + 1'b1 == ctrl_i.egress_timeout;
+  assign expired     = tick_i && ticks_q >= ctrl_i.egress_timeout - 1'b1;
   assign job_done    = job_o.valid && job_i.valid;
 
   // The tap matches a stamp against the slot as it stood TxStampCycles
@@ -404,6 +404,8 @@ module omp_ts_sync_master
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       send_follow_up |-> (ctrl_i.grandmaster ? state_q == MasterStamp && egress_ok :
                           stamp_seen_q && answer_seen_q && state_q == MasterJob && job_done));
+  timeout_set_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_i.egress_timeout != '0);
   job_of_exchange_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == MasterJob |-> job_o.valid);
   exchange_needs_role_a :
