@@ -222,9 +222,15 @@ module omp_ts_tx_tap
   return_event_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       evt_o.stamped == (returned != '0) && !(evt_o.stamped && evt_o.unmatched));
-  return_open_slot_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      returned[0] |-> slot_i[0].valid && slot_i[0].seq_id == out_q.seq_id);
+  for (genvar k = 0; k < NumSlots; k++) begin : g_slot_check
+    return_open_slot_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        returned[k] |-> slot_i[k].valid && slot_i[k].seq_id == out_q.seq_id);
+    match_at_end_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) out_q.slot_valid[k] |-> $past(
+        slot_i[k].valid, TxStampCycles
+    ));
+  end
   return_latency_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) evt_o != '0 |-> $past(
       word_end, TxStampCycles - 1
