@@ -198,7 +198,10 @@ Each port has a frame builder that sends the core's messages on ``msg_req_o``
 in the port's fabric transmit format. Frames have no padding and no FCS, the
 port adds both. The metadata of the first word is ``tc`` = ``CTRL.PTP_TC``,
 ``len_valid`` = 1, ``len`` = 14 + messageLength, and zero for
-``ct_eligible``, ``error`` and ``seq_gen_valid``.
+``ct_eligible``, ``error`` and ``seq_gen_valid``. A frame carries
+``CTRL.DOMAIN``, ``CLOCK_ID``, ``CTRL.PTP_TC`` and the port's ``MAC`` as they
+stand in the cycle in which the builder takes its request, so a write to them
+never splits a frame.
 
 .. list-table::
    :header-rows: 1

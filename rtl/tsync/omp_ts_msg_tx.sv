@@ -177,7 +177,8 @@ module omp_ts_msg_tx
 
   assign take = |ack_o;
 
-  // Word stream
+  // Word stream. The settings in the frame are those of the cycle that takes
+  // the request, so a host write never leaves a frame with two identities.
   omp_ts_msg_req_t                  msg_q;
   logic            [IndexWidth-1:0] index_q;
   logic                             first_q;
@@ -186,6 +187,9 @@ module omp_ts_msg_tx
   logic            [ WordWidth-1:0] data_q;
   logic            [   TcWidth-1:0] tc_q;
   logic            [  LenWidth-1:0] len_q;
+  logic            [          47:0] mac_q;
+  logic            [           7:0] domain_q;
+  logic            [          63:0] clock_id_q;
   logic                             advance;
   logic                             frame_done;
   logic                             next_last;
@@ -215,15 +219,16 @@ module omp_ts_msg_tx
 
   always_ff @(posedge clk_i) begin
     if (take) begin
-      msg_q   <= chosen;
-      data_q  <= wire_order(PtpDestMac[47:16]);
-      bytes_q <= BytesWidth'(WordBytes);
-      tc_q    <= ctrl_i.ptp_tc;
-      len_q   <= frame_length(chosen.kind);
+      msg_q      <= chosen;
+      data_q     <= wire_order(PtpDestMac[47:16]);
+      bytes_q    <= BytesWidth'(WordBytes);
+      tc_q       <= ctrl_i.ptp_tc;
+      len_q      <= frame_length(chosen.kind);
+      mac_q      <= port_ctrl_i.mac;
+      domain_q   <= ctrl_i.domain;
+      clock_id_q <= ctrl_i.clock_id;
     end else if (advance && !last_q) begin
-      data_q <= wire_order(
-          frame_word(index_q, msg_q, port_ctrl_i.mac, ctrl_i.domain, ctrl_i.clock_id)
-      );
+      data_q  <= wire_order(frame_word(index_q, msg_q, mac_q, domain_q, clock_id_q));
       bytes_q <= next_last ? last_bytes(msg_q.kind) : BytesWidth'(WordBytes);
     end
   end
