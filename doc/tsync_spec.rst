@@ -319,9 +319,10 @@ When t1 to t4 are known the exchange is complete. Its (t3, t4) pair goes into
 the rate ratio window. Once the window holds at least two pairs,
 neighborRateRatio is computed from the newest and the oldest of the last
 ``PD_CTRL.WINDOW`` pairs as (t3new - t3old) / (t4new - t4old). A ratio more
-than 2^-12 (244 ppm) from 1 counts ``PD_NRR_RANGE`` and is not used, and the previous
-one stays. The bound is wider than the 200 ppm that two oscillators within
-100 ppm of nominal suggest, because two oscillators at +100 and -100 ppm are
+than 2^-12 (244 ppm) from 1, or a rate ratio job that answers with its error
+flag, counts ``PD_NRR_RANGE`` and is not used, and the previous one stays.
+The bound is wider than the 200 ppm that two oscillators within 100 ppm of
+nominal suggest, because two oscillators at +100 and -100 ppm are
 already 200.02 ppm apart (1.0001 / 0.9999), and a bound of exactly 200 ppm
 would refuse exactly the links the core is meant for. Then
 

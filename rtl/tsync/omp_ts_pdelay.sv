@@ -572,6 +572,11 @@ module omp_ts_pdelay
       open_q && !t1_valid_q |-> req_slot_o.valid && req_slot_o.seq_id == seq_q);
   window_count_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CountWidth'(Depth));
+  job_with_state_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_q.valid == (job_state_q != JobIdle));
+  ratio_job_needs_pairs_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_state_q == JobRatio && !stale_q |-> count_q >= CountWidth'(2));
   capable_needs_delay_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) as_capable_q |-> delay_valid_q);
   interval_range_a :
