@@ -111,7 +111,10 @@ module omp_ts_regs_clock
     endcase
   end
 
-  // Nothing here may be touched while the clock unit is in reset
+  // Nothing here may be touched while the clock unit is in reset. We take
+  // that reset as it comes, because its release is synchronous to our clock
+  // and the first access after it is specified to the edge. An assertion in
+  // the cycle of a write can still leave a staging register partly written.
   assign write_ok = write_i && time_rst_ni && !refused;
   assign read_ok  = read_i && time_rst_ni;
   assign error_o  = (write_i || read_i) && (!time_rst_ni || (write_i && refused));
