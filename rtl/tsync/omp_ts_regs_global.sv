@@ -213,13 +213,13 @@ module omp_ts_regs_global
           offset_hi_q      <= servo_info_i.offset[OffsetWidth-1:DataWidth];
           offset_latched_q <= 1'b1;
         end
-        IdxOffsetHi: offset_latched_q <= 1'b0;
+        IdxOffsetHi:    offset_latched_q <= 1'b0;
         IdxRateRatioLo: begin
           rate_ratio_hi_q      <= sync_info_i.rate_ratio[RateWidth-1:DataWidth];
           rate_ratio_latched_q <= 1'b1;
         end
         IdxRateRatioHi: rate_ratio_latched_q <= 1'b0;
-        default: ;
+        default:        ;
       endcase
     end
   end

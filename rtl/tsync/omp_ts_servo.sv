@@ -147,7 +147,7 @@ module omp_ts_servo
   // Judgement of the waiting result, taken with it
   logic                   offset_negative;
   logic                   offset_fits;
-  logic [ServoWidth-1:0]  offset_folded;
+  logic [ ServoWidth-1:0] offset_folded;
   logic [ThreshWidth-1:0] offset_ns;
   logic                   over_step;
   logic                   within_lock;
@@ -258,20 +258,20 @@ module omp_ts_servo
   assign servo_step_valid = servo_step.valid && seq_q == SeqStep && following;
 
   // Servo answer, clamp and integral sum. The sum is held while y clamps.
-  logic [ValueWidth-1:0]      y_q;
-  servo_value_t               sum_q;
-  servo_value_t               sum_next_q;
-  logic                       y_fits;
-  logic signed [ClampWidth:0] y_low;
-  logic signed [ClampWidth:0] bound_wide;
-  logic signed [ClampWidth:0] y_above;
-  logic                       over_q;
-  logic                       under_q;
-  logic [ThreshWidth-1:0]     bound_q;
-  logic [ThreshWidth-1:0]     limit_q;
-  omp_ts_rate_t               limit_negative_q;
-  omp_ts_rate_t               servo_rate;
-  logic                       servo_rate_valid;
+  logic         [ ValueWidth-1:0] y_q;
+  servo_value_t                   sum_q;
+  servo_value_t                   sum_next_q;
+  logic                           y_fits;
+  logic signed  [   ClampWidth:0] y_low;
+  logic signed  [   ClampWidth:0] bound_wide;
+  logic signed  [   ClampWidth:0] y_above;
+  logic                           over_q;
+  logic                           under_q;
+  logic         [ThreshWidth-1:0] bound_q;
+  logic         [ThreshWidth-1:0] limit_q;
+  omp_ts_rate_t                   limit_negative_q;
+  omp_ts_rate_t                   servo_rate;
+  logic                           servo_rate_valid;
 
   always_ff @(posedge clk_i) begin
     if (servo_answer) begin
@@ -355,24 +355,24 @@ module omp_ts_servo
   end
 
   // Job place. Increment requests go first, and one more waits.
-  logic                   job_valid_q;
-  omp_ts_job_e            job_kind_q;
-  servo_value_t           job_first_q;
-  omp_ts_rate_t           job_rate_q;
-  servo_value_t           job_sum_q;
-  logic [2*GainWidth-1:0] job_gains_q;
-  logic                   pending_q;
-  logic                   answer;
-  logic                   place_free;
-  logic                   inc_request;
-  logic                   inc_waiting;
-  logic                   issue_inc;
+  logic                           job_valid_q;
+  omp_ts_job_e                    job_kind_q;
+  servo_value_t                   job_first_q;
+  omp_ts_rate_t                   job_rate_q;
+  servo_value_t                   job_sum_q;
+  logic         [2*GainWidth-1:0] job_gains_q;
+  logic                           pending_q;
+  logic                           answer;
+  logic                           place_free;
+  logic                           inc_request;
+  logic                           inc_waiting;
+  logic                           issue_inc;
 
-  assign answer       = job_valid_q && job_i.valid;
-  assign place_free   = !job_valid_q || answer;
-  assign inc_request  = trim_taken || inc_load_i.valid || servo_rate_valid;
-  assign inc_waiting  = inc_request || pending_q;
-  assign issue_inc    = place_free && inc_waiting;
+  assign answer = job_valid_q && job_i.valid;
+  assign place_free = !job_valid_q || answer;
+  assign inc_request = trim_taken || inc_load_i.valid || servo_rate_valid;
+  assign inc_waiting = inc_request || pending_q;
+  assign issue_inc = place_free && inc_waiting;
   assign issue_servo  = place_free && !inc_waiting && seq_q == SeqServo && !servo_sent_q &&
       following;
   assign servo_in_flight = job_valid_q && job_kind_q == JobServo;
@@ -532,9 +532,9 @@ module omp_ts_servo
     end
   end
 
-  assign info_o.locked   = locked_q;
-  assign info_o.holdover = holdover_q;
-  assign info_o.offset   = offset_q;
+  assign info_o.locked         = locked_q;
+  assign info_o.holdover       = holdover_q;
+  assign info_o.offset         = offset_q;
 
   assign evt_o.stepped         = servo_step_valid;
   assign evt_o.stale           = stale_event;
@@ -542,8 +542,7 @@ module omp_ts_servo
   assign evt_o.holdover_change = holdover_change_q;
 
   // Magnitude of an offset folded by its sign against a threshold in 2^-16 ns
-  function automatic logic below_thresh(input logic [ServoWidth-1:0] folded,
-                                        input logic negative,
+  function automatic logic below_thresh(input logic [ServoWidth-1:0] folded, input logic negative,
                                         input logic [ThreshWidth-1:0] thresh);
     logic high_zero;
     high_zero = folded[ServoWidth-1:ThreshWidth] == '0;

@@ -47,34 +47,34 @@ module omp_ts_servo_step
     // Fraction, nanoseconds and low seconds apart
     logic [StampFracWidth-1:0] frac1_q;
     logic                      frac_borrow1_q;
-    logic [NsWidth:0]          ns1_q;
-    logic [LowWidth-1:0]       sec_low1_q;
+    logic [         NsWidth:0] ns1_q;
+    logic [      LowWidth-1:0] sec_low1_q;
     logic                      low_borrow1_q;
-    logic [HighWidth-1:0]      left_high1_q;
-    logic [HighWidth-1:0]      right_high1_q;
+    logic [     HighWidth-1:0] left_high1_q;
+    logic [     HighWidth-1:0] right_high1_q;
 
     always_ff @(posedge clk_i) begin
       if (valid_i) begin
         {frac_borrow1_q, frac1_q} <= {1'b0, left[w].frac} - {1'b0, right[w].frac};
-        ns1_q                     <= {1'b0, left[w].ns} - {1'b0, right[w].ns};
+        ns1_q <= {1'b0, left[w].ns} - {1'b0, right[w].ns};
         {low_borrow1_q, sec_low1_q} <= {1'b0, left[w].sec[LowWidth-1:0]} -
             {1'b0, right[w].sec[LowWidth-1:0]};
-        left_high1_q  <= left[w].sec[SecWidth-1:LowWidth];
+        left_high1_q <= left[w].sec[SecWidth-1:LowWidth];
         right_high1_q <= right[w].sec[SecWidth-1:LowWidth];
       end
     end
 
     // Fraction borrow into the nanoseconds, high seconds
     logic [StampFracWidth-1:0] frac2_q;
-    logic [NsWidth:0]          ns2_q;
-    logic [LowWidth-1:0]       sec_low2_q;
-    logic [HighWidth:0]        sec_high2_q;
+    logic [         NsWidth:0] ns2_q;
+    logic [      LowWidth-1:0] sec_low2_q;
+    logic [       HighWidth:0] sec_high2_q;
 
     always_ff @(posedge clk_i) begin
       if (valid_q[0]) begin
-        frac2_q     <= frac1_q;
-        ns2_q       <= ns1_q - (NsWidth + 1)'(frac_borrow1_q);
-        sec_low2_q  <= sec_low1_q;
+        frac2_q <= frac1_q;
+        ns2_q <= ns1_q - (NsWidth + 1)'(frac_borrow1_q);
+        sec_low2_q <= sec_low1_q;
         sec_high2_q <= {1'b0, left_high1_q} - {1'b0, right_high1_q} -
             (HighWidth + 1)'(low_borrow1_q);
       end
@@ -82,12 +82,12 @@ module omp_ts_servo_step
 
     // Nanosecond borrow
     logic [StampFracWidth-1:0] frac3_q;
-    logic [NsWidth-1:0]        ns3_q;
-    logic [LowWidth-1:0]       sec_low3_q;
+    logic [       NsWidth-1:0] ns3_q;
+    logic [      LowWidth-1:0] sec_low3_q;
     logic                      sec_borrow3_q;
-    logic [HighWidth:0]        sec_high3_q;
+    logic [       HighWidth:0] sec_high3_q;
     logic                      ns_negative;
-    logic [NsWidth-1:0]        ns_wrapped;
+    logic [       NsWidth-1:0] ns_wrapped;
 
     assign ns_negative = ns2_q[NsWidth];
     assign ns_wrapped  = ns2_q[NsWidth-1:0] + Billion;
