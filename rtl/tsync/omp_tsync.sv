@@ -18,21 +18,21 @@ module omp_tsync
     parameter type msg_rsp_t = omp_fab_tx_rsp_t,
     parameter type xgmii_t = omp_xgmii_t
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic                                  time_rst_n,
-    input  apb_req_t                              apb_req_i,
-    output apb_rsp_t                              apb_rsp_o,
-    output omp_time_t                             ptp_time_o,
-    output msg_req_t      [CFG.num_ports-1:0]     msg_req_o,
-    input  msg_rsp_t      [CFG.num_ports-1:0]     msg_rsp_i,
-    input  xgmii_t        [CFG.num_ports-1:0]     xgmii_tx_i,
-    input  logic          [CFG.num_ports-1:0]     tx_ce_i,
-    input  omp_ts_phase_t [CFG.num_ports-1:0]     tx_phase_i,
-    input  xgmii_t        [CFG.num_ports-1:0]     xgmii_rx_i,
-    input  logic          [CFG.num_ports-1:0]     rx_ce_i,
-    input  omp_ts_phase_t [CFG.num_ports-1:0]     rx_phase_i,
-    output logic                                  irq_o
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              time_rst_n,
+    input  apb_req_t                          apb_req_i,
+    output apb_rsp_t                          apb_rsp_o,
+    output omp_time_t                         ptp_time_o,
+    output msg_req_t      [CFG.num_ports-1:0] msg_req_o,
+    input  msg_rsp_t      [CFG.num_ports-1:0] msg_rsp_i,
+    input  xgmii_t        [CFG.num_ports-1:0] xgmii_tx_i,
+    input  logic          [CFG.num_ports-1:0] tx_ce_i,
+    input  omp_ts_phase_t [CFG.num_ports-1:0] tx_phase_i,
+    input  xgmii_t        [CFG.num_ports-1:0] xgmii_rx_i,
+    input  logic          [CFG.num_ports-1:0] rx_ce_i,
+    input  omp_ts_phase_t [CFG.num_ports-1:0] rx_phase_i,
+    output logic                              irq_o
 );
 
   localparam int unsigned NumPorts = CFG.num_ports;
@@ -74,24 +74,24 @@ module omp_tsync
   end
 
   // Registers
-  omp_ts_ctrl_t                               ctrl;
-  omp_ts_port_ctrl_t   [NumPorts-1:0]         port_ctrl;
-  omp_ts_inc_load_t                           inc_load;
-  omp_ts_trim_t                               trim;
-  omp_ts_step_t                               host_step;
-  omp_ts_now_t                                now;
-  omp_ts_clock_info_t                         clock_info;
-  omp_ts_pdelay_info_t [NumPorts-1:0]         pdelay_info;
-  omp_ts_pd_evt_t      [NumPorts-1:0]         pd_evt;
-  omp_ts_rx_evt_t      [NumPorts-1:0]         rx_evt;
-  omp_ts_tx_evt_t      [NumPorts-1:0]         tx_evt;
-  omp_ts_tx_msg_evt_t  [NumPorts-1:0]         tx_msg_evt;
-  omp_ts_servo_ctrl_t                         servo_ctrl;
-  omp_ts_sync_info_t                          sync_info;
-  omp_ts_sync_evt_t    [NumPorts-1:0]         sync_evt;
-  omp_ts_servo_info_t                         servo_info;
-  omp_ts_servo_evt_t                          servo_evt;
-  omp_ts_sync_result_t                        sync_result;
+  omp_ts_ctrl_t                       ctrl;
+  omp_ts_port_ctrl_t   [NumPorts-1:0] port_ctrl;
+  omp_ts_inc_load_t                   inc_load;
+  omp_ts_trim_t                       trim;
+  omp_ts_step_t                       host_step;
+  omp_ts_now_t                        now;
+  omp_ts_clock_info_t                 clock_info;
+  omp_ts_pdelay_info_t [NumPorts-1:0] pdelay_info;
+  omp_ts_pd_evt_t      [NumPorts-1:0] pd_evt;
+  omp_ts_rx_evt_t      [NumPorts-1:0] rx_evt;
+  omp_ts_tx_evt_t      [NumPorts-1:0] tx_evt;
+  omp_ts_tx_msg_evt_t  [NumPorts-1:0] tx_msg_evt;
+  omp_ts_servo_ctrl_t                 servo_ctrl;
+  omp_ts_sync_info_t                  sync_info;
+  omp_ts_sync_evt_t    [NumPorts-1:0] sync_evt;
+  omp_ts_servo_info_t                 servo_info;
+  omp_ts_servo_evt_t                  servo_evt;
+  omp_ts_sync_result_t                sync_result;
 
   omp_ts_regs #(
       .CFG      (CFG),
@@ -144,12 +144,12 @@ module omp_tsync
   omp_ts_servo #(
       .CFG(CFG)
   ) u_servo (
-      .clk_i       (clk),
-      .rst_ni      (rst_core_n),
-      .time_rst_ni (rst_time_n),
-      .ctrl_i      (ctrl),
-      .trim_i      (trim),
-      .host_step_i (host_step),
+      .clk_i        (clk),
+      .rst_ni       (rst_core_n),
+      .time_rst_ni  (rst_time_n),
+      .ctrl_i       (ctrl),
+      .trim_i       (trim),
+      .host_step_i  (host_step),
       .inc_load_i   (inc_load),
       .clock_info_i (clock_info),
       .servo_ctrl_i (servo_ctrl),
@@ -218,10 +218,10 @@ module omp_tsync
 
   // Per port: taps, peer delay and frame builder
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
-    omp_ts_slot_t   [NumSlots-1:0]    slot;
-    omp_ts_egress_t [NumSlots-1:0]    egress;
-    omp_ts_msg_req_t [NumMsgSrc-1:0]  msg_req;
-    logic           [NumMsgSrc-1:0]   msg_ack;
+    omp_ts_slot_t    [ NumSlots-1:0] slot;
+    omp_ts_egress_t  [ NumSlots-1:0] egress;
+    omp_ts_msg_req_t [NumMsgSrc-1:0] msg_req;
+    logic            [NumMsgSrc-1:0] msg_ack;
 
     omp_ts_rx_tap #(
         .CFG    (CFG),
@@ -260,30 +260,30 @@ module omp_tsync
         .CFG      (CFG),
         .PortIndex(p)
     ) u_pdelay (
-        .clk_i            (clk),
-        .rst_ni           (rst_core_n),
-        .ctrl_i           (ctrl),
-        .port_ctrl_i      (port_ctrl[p]),
-        .tick_i           (tick_q),
-        .msg_i            (rx_msg[p]),
-        .req_slot_o       (slot[SlotPdelayReq]),
-        .req_egress_i     (egress[SlotPdelayReq]),
-        .resp_slot_o      (slot[SlotPdelayResp]),
-        .resp_egress_i    (egress[SlotPdelayResp]),
-        .initiator_req_o  (msg_req[SrcInitiator]),
-        .initiator_ack_i  (msg_ack[SrcInitiator]),
-        .responder_req_o  (msg_req[SrcResponder]),
-        .responder_ack_i  (msg_ack[SrcResponder]),
-        .job_o            (job_req[req_pdelay(p)]),
-        .job_i            (job_rsp[req_pdelay(p)]),
-        .info_o           (pdelay_info[p]),
-        .evt_o            (pd_evt[p])
+        .clk_i          (clk),
+        .rst_ni         (rst_core_n),
+        .ctrl_i         (ctrl),
+        .port_ctrl_i    (port_ctrl[p]),
+        .tick_i         (tick_q),
+        .msg_i          (rx_msg[p]),
+        .req_slot_o     (slot[SlotPdelayReq]),
+        .req_egress_i   (egress[SlotPdelayReq]),
+        .resp_slot_o    (slot[SlotPdelayResp]),
+        .resp_egress_i  (egress[SlotPdelayResp]),
+        .initiator_req_o(msg_req[SrcInitiator]),
+        .initiator_ack_i(msg_ack[SrcInitiator]),
+        .responder_req_o(msg_req[SrcResponder]),
+        .responder_ack_i(msg_ack[SrcResponder]),
+        .job_o          (job_req[req_pdelay(p)]),
+        .job_i          (job_rsp[req_pdelay(p)]),
+        .info_o         (pdelay_info[p]),
+        .evt_o          (pd_evt[p])
     );
 
-    assign msg_req[SrcSync]  = sync_msg_req[p];
-    assign sync_msg_ack[p]   = msg_ack[SrcSync];
-    assign slot[SlotSync]    = sync_slot[p];
-    assign sync_egress[p]    = egress[SlotSync];
+    assign msg_req[SrcSync] = sync_msg_req[p];
+    assign sync_msg_ack[p]  = msg_ack[SrcSync];
+    assign slot[SlotSync]   = sync_slot[p];
+    assign sync_egress[p]   = egress[SlotSync];
 
     omp_ts_msg_tx #(
         .CFG      (CFG),
