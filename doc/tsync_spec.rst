@@ -569,7 +569,8 @@ result is judged in this order.
   differs from the clock's, or while a step of the servo has not yet landed.
   A Sync captured before a step would otherwise measure the step again.
 - While holdover is on, results are ignored and not counted, and the rate in
-  force stays.
+  force stays. A result that the servo took before holdover began still
+  completes its step or rate.
 - A far result, |offset| above ``STEP_THRESH`` nanoseconds, or |offset| of
   2^29 ns or more (the servo job's range) steps the synchronized clock by
   G - S, computed exactly from the two times. The step clears the sum,
