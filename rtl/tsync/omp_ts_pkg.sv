@@ -434,6 +434,10 @@ package omp_ts_pkg;
   // lasts 2^(TickLog + L) ticks.
   localparam int unsigned TickLog = 16;
 
+  function automatic logic log_interval_legal(logic signed [7:0] value);
+    return int'(value) >= LogIntervalMin && int'(value) <= LogIntervalMax;
+  endfunction
+
   // neighborRateRatio bound, 2^-12 (244 ppm) in 2^-41. Two oscillators at
   // +100 and -100 ppm are already 200.02 ppm apart, so a bound of exactly
   // 200 ppm would refuse the very links it is meant for.

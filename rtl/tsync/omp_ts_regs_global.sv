@@ -336,10 +336,6 @@ module omp_ts_regs_global
   logic unused_inputs;
   assign unused_inputs = sync_info_i.holdover;
 
-  function automatic logic log_interval_legal(logic signed [7:0] value);
-    return int'(value) >= LogIntervalMin && int'(value) <= LogIntervalMax;
-  endfunction
-
 `ifndef SYNTHESIS
   // verilog_format: off
   settings_legal_a :

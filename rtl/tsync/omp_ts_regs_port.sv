@@ -79,6 +79,7 @@ module omp_ts_regs_port
 
   // The counter read indexes a full power of two, so no read passes the end
   localparam int unsigned CounterSlots = 32;
+  localparam int unsigned CounterIndexWidth = $clog2(CounterSlots);
   logic [CounterSlots-1:0][DataWidth-1:0] count_slots;
 
   assign count_slots = {{(CounterSlots - NumCounters) {DataWidth'(0)}}, counts};
@@ -198,7 +199,7 @@ module omp_ts_regs_port
       rdata_o = DataWidth'(delay_latched_q ? delay_hi_q :
                                              pdelay_info_i.mean_link_delay[DelayWidth-1:DataWidth]);
       [IdxCounters : IdxCounters + IndexWidth'(NumCounters - 1)]:
-      rdata_o = count_slots[index_i[4:0]];
+      rdata_o = count_slots[index_i[CounterIndexWidth-1:0]];
       default: hit_o = 1'b0;
     endcase
   end
@@ -212,10 +213,6 @@ module omp_ts_regs_port
     port_ctrl_o.tx_latency          = tx_latency_q;
     port_ctrl_o.log_pdelay_interval = port_ctrl_q.log_pdelay_interval;
   end
-
-  function automatic logic log_interval_legal(logic signed [7:0] value);
-    return int'(value) >= LogIntervalMin && int'(value) <= LogIntervalMax;
-  endfunction
 
 `ifndef SYNTHESIS
   // verilog_format: off
