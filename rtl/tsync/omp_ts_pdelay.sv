@@ -39,7 +39,7 @@ module omp_ts_pdelay
   localparam int unsigned CountWidth = $clog2(Depth + 1);
   localparam int unsigned TimerWidth = TickLog + LogIntervalMax + 1;
   localparam int unsigned ShiftWidth = $clog2(TimerWidth);
-  localparam int unsigned DelayWidth = 40;
+  localparam int unsigned DelayWidth = $bits(info_o.mean_link_delay);
   localparam logic [15:0] PortNumber = 16'(PortIndex + 1);
 
   // Enable, and a restart on any change of role or speed

@@ -283,7 +283,24 @@ module omp_ts_rx_tap
   assign evt_o = out_q.evt;
 
   logic unused_inputs;
-  assign unused_inputs = ^{CFG, ctrl_i, port_ctrl_i, stamp_valid};
+  assign unused_inputs = ^{
+    CFG,
+    ctrl_i.grandmaster,
+    ctrl_i.ptp_tc,
+    ctrl_i.clock_id,
+    ctrl_i.log_sync_interval,
+    ctrl_i.window,
+    ctrl_i.allowed_lost,
+    ctrl_i.egress_timeout,
+    ctrl_i.delay_thresh,
+    ctrl_i.rate_bound,
+    port_ctrl_i.role,
+    port_ctrl_i.speed,
+    port_ctrl_i.mac,
+    port_ctrl_i.log_pdelay_interval,
+    port_ctrl_i.tx_latency,
+    stamp_valid
+  };
 
 `ifndef SYNTHESIS
   logic [4:0] rx_kinds;

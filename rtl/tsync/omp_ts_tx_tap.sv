@@ -209,7 +209,26 @@ module omp_ts_tx_tap
   assign evt_o.unmatched = out_q.evt.unmatched || (out_q.evt.stamped && returned == '0);
 
   logic unused_inputs;
-  assign unused_inputs = ^{CFG, ctrl_i, port_ctrl_i, word_data[31:16], end_length, stamp_valid};
+  assign unused_inputs = ^{
+    CFG,
+    ctrl_i.grandmaster,
+    ctrl_i.ptp_tc,
+    ctrl_i.clock_id,
+    ctrl_i.log_sync_interval,
+    ctrl_i.window,
+    ctrl_i.allowed_lost,
+    ctrl_i.egress_timeout,
+    ctrl_i.delay_thresh,
+    ctrl_i.rate_bound,
+    port_ctrl_i.role,
+    port_ctrl_i.speed,
+    port_ctrl_i.mac,
+    port_ctrl_i.log_pdelay_interval,
+    port_ctrl_i.rx_latency,
+    word_data[31:16],
+    end_length,
+    stamp_valid
+  };
 
 `ifndef SYNTHESIS
   initial begin
