@@ -509,15 +509,17 @@ test or run that covers it. The tests are in ``dv/tests/tsync`` and
        rate after the reset (found by reading)
      - minor
      - The servo drops a rate answer when the clock unit was reset meanwhile
-     - Not covered by a committed test. ``ts_reset_time`` resets the clock
-       unit with no rate job in flight, and the case was shown only by a
-       scratch testbench of the servo, the arithmetic unit and the clock
+     - ``ts_reset_rate_job`` (a trim's job in flight at resets of the clock
+       unit, short and long)
    * - The servo took the clock unit's reset, which asserts at any point of
        the core clock, straight into its own flops, so a reset of the clock
        unit alone could leave its sequencer or job place in a mixed state
        (found by reading)
      - minor
      - The servo sees that reset through a two-flop synchronizer and drops
-       its state and any rate answer while the synchronized signal is low
-     - ``ts_reset_time``, ``ts_reset_time_b`` and ``ts_reset_first_access``
-       check the behaviour at the edges. No simulation shows metastability
+       its state while the synchronized signal is low. Whether an increment
+       job came before the reset is kept in a flag that the reset clears at
+       once, so a trim written in the first cycle after the reset still loads
+     - ``ts_reset_rate_job``, ``ts_reset_time``, ``ts_reset_time_b`` and
+       ``ts_reset_first_access`` check the behaviour at the edges. No
+       simulation shows metastability

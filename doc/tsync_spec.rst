@@ -742,5 +742,8 @@ The servo sees the clock unit's reset through a two-flop synchronizer,
 because that reset can assert in any phase of the core clock. It stops
 following two cycles after the clock unit enters reset and follows again two
 cycles after the clock unit restarts. A rate or step that it sends in the
-first two cycles is lost in the clock unit's reset, and a rate job that
-answers before it follows again is dropped.
+first two cycles is lost in the clock unit's reset. The answer of an
+increment job issued before the clock unit restarted is dropped, and so is a
+request that still waits for the arithmetic unit when the servo sees the
+reset. A ``TRIM`` or local increment written once the clock registers take
+writes again is in force after its job, as at any other time.

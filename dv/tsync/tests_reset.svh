@@ -4,6 +4,7 @@ task automatic run_reset_test(input string name, output bit found);
   if (test_name_is(name, "ts_reset_core")) reset_core_test();
   else if (test_name_is(name, "ts_reset_time")) reset_time_test();
   else if (test_name_is(name, "ts_reset_first_access")) reset_first_access_test();
+  else if (test_name_is(name, "ts_reset_rate_job")) reset_rate_job_test();
   else found = 1'b0;
 endtask
 
@@ -412,5 +413,67 @@ task automatic reset_first_access_test();
   for (int c = 0; c < num_cores; c++) begin
     capture_now(c);
     tb_check(ptp_checks[c] != 0 && ptp_errors[c] == 0, $sformatf("ptp_time_o of core %0d", c));
+  end
+endtask
+
+// Trims around a reset on time_rst_n alone, on a grandmaster. A trim's
+// increment job answers about 20 cycles after the write, so a reset a few
+// cycles after it finds the job in flight, and y must stay 0. A trim written
+// in the first cycle that the clock registers take after the reset must be
+// in force, whether or not the dropped job still holds the servo's place.
+task automatic reset_rate_job_test();
+  int c;
+  int signed trim;
+  logic [31:0] rdata;
+  logic slverr;
+  int unsigned wait_states;
+  longint release_cycle;
+  bit short_reset;
+
+  if (!$test$plusargs("CORES=")) num_cores = 1;
+  c = 0;
+  ptp_check_on[c] = 1'b0;
+  harness_start();
+  regs_set_grandmaster(c, 1'b1);
+
+  for (int i = 0; i < 6; i++) begin
+    short_reset = i % 2 == 0;
+    trim = int'($urandom_range(219_902_326, 989_560_464));
+    if ($urandom_range(0, 1) == 1) trim = -trim;
+
+    // Trim, then the reset while its job is out
+    while (apb_busy[c]) wait_edge(c);
+    apb_busy[c] = 1'b1;
+    wait_edge(c);
+    apb_access_from(c, 1'b1, RegTrim, 32'(trim), rdata, slverr, wait_states);
+    tb_check(!slverr, "TRIM before the clock unit's reset answered PSLVERR");
+    wait_cycles(c, $urandom_range(0, 10));
+    assert_reset(c, 1'b0, 1'b1);
+    wait_cycles(c, short_reset ? 1 : $urandom_range(40, 80));
+    release_reset(c, 1'b0, 1'b1, release_cycle);
+    $display("round %0d: trim %0d, clock unit reset released in cycle %0d (%s reset)", i, trim,
+             release_cycle, short_reset ? "short" : "long");
+
+    if (i % 3 == 2) begin
+      // Nothing more: the old job's answer must not load
+      apb_busy[c] = 1'b0;
+      wait_cycles(c, 300);
+      clock_expect_rate(c, 0, $sformatf("round %0d, trim job in flight at the reset", i));
+      reg_expect(c, RegSyncIncFrac, LocalIncReset[31:0], "SYNC_INC_FRAC after the reset");
+    end else begin
+      // A new trim with its first access cycle the first one out of reset
+      trim = -trim / 2;
+      wait_until_edge(c, release_cycle + 1);
+      apb_access_from(c, 1'b1, RegTrim, 32'(trim), rdata, slverr, wait_states);
+      apb_busy[c] = 1'b0;
+      tb_check(!slverr && wait_states == 2, $sformatf(
+               "round %0d: TRIM in the first cycle after the clock unit's reset: PSLVERR %0b, %0d wait states",
+               i, slverr, wait_states));
+      wait_cycles(c, 300);
+      clock_expect_rate(c, 40'(trim), $sformatf("round %0d, trim written just after the reset", i));
+    end
+    regs_write_ok(c, RegTrim, 32'd0, "TRIM of zero between rounds");
+    wait_cycles(c, 300);
+    clock_expect_rate(c, 0, $sformatf("round %0d, trim of zero", i));
   end
 endtask

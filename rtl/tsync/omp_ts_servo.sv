@@ -367,11 +367,12 @@ module omp_ts_servo
   logic                           inc_request;
   logic                           inc_waiting;
   logic                           issue_inc;
+  logic                           pending_old_q;
 
   assign answer = job_valid_q && job_i.valid;
   assign place_free = !job_valid_q || answer;
   assign inc_request = trim_taken || inc_load_i.valid || servo_rate_valid;
-  assign inc_waiting = inc_request || pending_q;
+  assign inc_waiting = inc_request || (pending_q && !pending_old_q);
   assign issue_inc = place_free && inc_waiting;
   assign issue_servo  = place_free && !inc_waiting && seq_q == SeqServo && !servo_sent_q &&
       following;
@@ -416,24 +417,37 @@ module omp_ts_servo
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       target_rate_q <= '0;
-    end else if (!clock_running) begin
+    end else if (!clock_running && !trim_taken) begin
       target_rate_q <= '0;
     end else begin
       target_rate_q <= latest_rate;
     end
   end
 
-  // A reset of the clock unit alone puts it back to y = 0, and a job already
-  // in the arithmetic unit must not bring the old rate back after it
-  logic clock_reset_q;
-
+  // A reset of the clock unit alone puts it back to y = 0, and no request
+  // made before it may bring the old rate back. A waiting request is dropped
+  // once we see the reset, unless a newer one has come since.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      clock_reset_q <= 1'b0;
+      pending_old_q <= 1'b0;
+    end else if (inc_request) begin
+      pending_old_q <= 1'b0;
     end else if (!clock_running) begin
-      clock_reset_q <= 1'b1;
-    end else if (issue_inc || issue_servo) begin
-      clock_reset_q <= 1'b0;
+      pending_old_q <= 1'b1;
+    end
+  end
+
+  // An increment job in flight is judged by a flag that the clock unit's
+  // reset clears at once, so the answer of a job issued before or during that
+  // reset is dropped however short the reset was. The flag is only read into
+  // the rate load, which goes to the clock unit while it is still in reset.
+  logic inc_after_clock_reset_q;
+
+  always_ff @(posedge clk_i or negedge time_rst_ni) begin
+    if (!time_rst_ni) begin
+      inc_after_clock_reset_q <= 1'b0;
+    end else if (issue_inc) begin
+      inc_after_clock_reset_q <= 1'b1;
     end
   end
 
@@ -452,7 +466,7 @@ module omp_ts_servo
       end else if (answer) begin
         job_valid_q <= 1'b0;
       end
-      pending_q <= inc_waiting && !issue_inc && clock_running;
+      pending_q <= inc_waiting && !issue_inc;
     end
   end
 
@@ -486,7 +500,7 @@ module omp_ts_servo
   omp_ts_inc_t  rate_inc_q;
   omp_ts_rate_t rate_load_rate_q;
 
-  assign stale = latest_inc != job_first_q[IncWidth-1:0] || clock_reset_q || !clock_running;
+  assign stale = latest_inc != job_first_q[IncWidth-1:0] || !inc_after_clock_reset_q;
   assign load  = answer && job_kind_q == JobIncrement && !job_i.error && !stale;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
