@@ -198,7 +198,10 @@ Each port has a frame builder that sends the core's messages on ``msg_req_o``
 in the port's fabric transmit format. Frames have no padding and no FCS, the
 port adds both. The metadata of the first word is ``tc`` = ``CTRL.PTP_TC``,
 ``len_valid`` = 1, ``len`` = 14 + messageLength, and zero for
-``ct_eligible``, ``error`` and ``seq_gen_valid``.
+``ct_eligible``, ``error`` and ``seq_gen_valid``. A frame carries
+``CTRL.DOMAIN``, ``CLOCK_ID``, ``CTRL.PTP_TC`` and the port's ``MAC`` as they
+stand in the cycle in which the builder takes its request, so a write to them
+never splits a frame.
 
 .. list-table::
    :header-rows: 1
@@ -277,7 +280,8 @@ in the same way. A newer Pdelay_Req abandons a response in progress, and a
 request still waiting at the frame builder is replaced by the newer one. If
 t3 has not come back at the ``PD_CTRL.EGRESS_TIMEOUT``-th tick after the
 builder took the Pdelay_Resp, the response is abandoned and
-``PD_EGRESS_TIMEOUT`` counts.
+``PD_EGRESS_TIMEOUT`` counts. A time-out that the host lowers below the ticks
+already counted runs out at the next tick, here and at the Master ports.
 
 Initiator
 ~~~~~~~~~
@@ -299,7 +303,8 @@ and requestingPortIdentity match and its sourcePortIdentity is that of the
 Pdelay_Resp. t3 is its responseOriginTimestamp plus its correctionField. The
 core takes a correctionField of a Pdelay_Resp or Pdelay_Resp_Follow_Up only
 within 0 to 65535 (below 1 ns, the fraction that a two-step responder sends).
-A record outside that range counts ``PD_BAD_CORRECTION`` and is dropped. A
+A record outside that range, or one whose timestamp has 10^9 nanoseconds or
+more, counts ``PD_BAD_CORRECTION`` and is dropped. A
 response or follow-up that matches no open exchange, or comes from this
 core's own clock identity, counts ``PD_NO_MATCH`` and is dropped. A second
 Pdelay_Resp to one request counts ``PD_MULTIPLE`` and clears asCapable.
@@ -314,9 +319,10 @@ When t1 to t4 are known the exchange is complete. Its (t3, t4) pair goes into
 the rate ratio window. Once the window holds at least two pairs,
 neighborRateRatio is computed from the newest and the oldest of the last
 ``PD_CTRL.WINDOW`` pairs as (t3new - t3old) / (t4new - t4old). A ratio more
-than 2^-12 (244 ppm) from 1 counts ``PD_NRR_RANGE`` and is not used, and the previous
-one stays. The bound is wider than the 200 ppm that two oscillators within
-100 ppm of nominal suggest, because two oscillators at +100 and -100 ppm are
+than 2^-12 (244 ppm) from 1, or a rate ratio job that answers with its error
+flag, counts ``PD_NRR_RANGE`` and is not used, and the previous one stays.
+The bound is wider than the 200 ppm that two oscillators within 100 ppm of
+nominal suggest, because two oscillators at +100 and -100 ppm are
 already 200.02 ppm apart (1.0001 / 0.9999), and a bound of exactly 200 ppm
 would refuse exactly the links the core is meant for. Then
 
@@ -563,7 +569,8 @@ result is judged in this order.
   differs from the clock's, or while a step of the servo has not yet landed.
   A Sync captured before a step would otherwise measure the step again.
 - While holdover is on, results are ignored and not counted, and the rate in
-  force stays.
+  force stays. A result that the servo took before holdover began still
+  completes its step or rate.
 - A far result, |offset| above ``STEP_THRESH`` nanoseconds, or |offset| of
   2^29 ns or more (the servo job's range) steps the synchronized clock by
   G - S, computed exactly from the two times. The step clears the sum,
@@ -730,3 +737,13 @@ job that was in flight when it came is dropped, so y stays 0 until the host
 trims again. The rest
 of the core runs on. A set of the synchronized clock by the host then gives it
 its time again.
+
+The servo sees the clock unit's reset through a two-flop synchronizer,
+because that reset can assert in any phase of the core clock. It stops
+following two cycles after the clock unit enters reset and follows again two
+cycles after the clock unit restarts. A rate or step that it sends in the
+first two cycles is lost in the clock unit's reset. The answer of an
+increment job issued before the clock unit restarted is dropped, and so is a
+request that still waits for the arithmetic unit when the servo sees the
+reset. A ``TRIM`` or local increment written once the clock registers take
+writes again is in force after its job, as at any other time.

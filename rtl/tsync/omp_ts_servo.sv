@@ -57,11 +57,23 @@ module omp_ts_servo
     SeqLimit
   } seq_e;
 
+  // The clock unit's reset asserts at any time against our clock, so we look
+  // at it only through a synchronizer. Whatever reaches the clock unit in the
+  // two cycles before we see the reset is lost in its reset.
+  logic clock_running;
+
+  omp_sync u_clock_running (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (time_rst_ni),
+      .q_o   (clock_running)
+  );
+
   // Modes
   logic following;
   logic trim_taken;
 
-  assign following  = !ctrl_i.grandmaster && time_rst_ni;
+  assign following  = !ctrl_i.grandmaster && clock_running;
   assign trim_taken = trim_i.valid && ctrl_i.grandmaster;
 
   // Holdover as the Sync unit reports it. It reads high from reset, as the
@@ -135,7 +147,7 @@ module omp_ts_servo
   // Judgement of the waiting result, taken with it
   logic                   offset_negative;
   logic                   offset_fits;
-  logic [ServoWidth-1:0]  offset_folded;
+  logic [ ServoWidth-1:0] offset_folded;
   logic [ThreshWidth-1:0] offset_ns;
   logic                   over_step;
   logic                   within_lock;
@@ -246,20 +258,20 @@ module omp_ts_servo
   assign servo_step_valid = servo_step.valid && seq_q == SeqStep && following;
 
   // Servo answer, clamp and integral sum. The sum is held while y clamps.
-  logic [ValueWidth-1:0]      y_q;
-  servo_value_t               sum_q;
-  servo_value_t               sum_next_q;
-  logic                       y_fits;
-  logic signed [ClampWidth:0] y_low;
-  logic signed [ClampWidth:0] bound_wide;
-  logic signed [ClampWidth:0] y_above;
-  logic                       over_q;
-  logic                       under_q;
-  logic [ThreshWidth-1:0]     bound_q;
-  logic [ThreshWidth-1:0]     limit_q;
-  omp_ts_rate_t               limit_negative_q;
-  omp_ts_rate_t               servo_rate;
-  logic                       servo_rate_valid;
+  logic         [ ValueWidth-1:0] y_q;
+  servo_value_t                   sum_q;
+  servo_value_t                   sum_next_q;
+  logic                           y_fits;
+  logic signed  [   ClampWidth:0] y_low;
+  logic signed  [   ClampWidth:0] bound_wide;
+  logic signed  [   ClampWidth:0] y_above;
+  logic                           over_q;
+  logic                           under_q;
+  logic         [ThreshWidth-1:0] bound_q;
+  logic         [ThreshWidth-1:0] limit_q;
+  omp_ts_rate_t                   limit_negative_q;
+  omp_ts_rate_t                   servo_rate;
+  logic                           servo_rate_valid;
 
   always_ff @(posedge clk_i) begin
     if (servo_answer) begin
@@ -343,24 +355,25 @@ module omp_ts_servo
   end
 
   // Job place. Increment requests go first, and one more waits.
-  logic                   job_valid_q;
-  omp_ts_job_e            job_kind_q;
-  servo_value_t           job_first_q;
-  omp_ts_rate_t           job_rate_q;
-  servo_value_t           job_sum_q;
-  logic [2*GainWidth-1:0] job_gains_q;
-  logic                   pending_q;
-  logic                   answer;
-  logic                   place_free;
-  logic                   inc_request;
-  logic                   inc_waiting;
-  logic                   issue_inc;
+  logic                           job_valid_q;
+  omp_ts_job_e                    job_kind_q;
+  servo_value_t                   job_first_q;
+  omp_ts_rate_t                   job_rate_q;
+  servo_value_t                   job_sum_q;
+  logic         [2*GainWidth-1:0] job_gains_q;
+  logic                           pending_q;
+  logic                           answer;
+  logic                           place_free;
+  logic                           inc_request;
+  logic                           inc_waiting;
+  logic                           issue_inc;
+  logic                           pending_old_q;
 
-  assign answer       = job_valid_q && job_i.valid;
-  assign place_free   = !job_valid_q || answer;
-  assign inc_request  = trim_taken || inc_load_i.valid || servo_rate_valid;
-  assign inc_waiting  = inc_request || pending_q;
-  assign issue_inc    = place_free && inc_waiting;
+  assign answer = job_valid_q && job_i.valid;
+  assign place_free = !job_valid_q || answer;
+  assign inc_request = trim_taken || inc_load_i.valid || servo_rate_valid;
+  assign inc_waiting = inc_request || (pending_q && !pending_old_q);
+  assign issue_inc = place_free && inc_waiting;
   assign issue_servo  = place_free && !inc_waiting && seq_q == SeqServo && !servo_sent_q &&
       following;
   assign servo_in_flight = job_valid_q && job_kind_q == JobServo;
@@ -404,24 +417,37 @@ module omp_ts_servo
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       target_rate_q <= '0;
-    end else if (!time_rst_ni) begin
+    end else if (!clock_running && !trim_taken) begin
       target_rate_q <= '0;
     end else begin
       target_rate_q <= latest_rate;
     end
   end
 
-  // A reset of the clock unit alone puts it back to y = 0, and a job already
-  // in the arithmetic unit must not bring the old rate back after it
-  logic clock_reset_q;
-
+  // A reset of the clock unit alone puts it back to y = 0, and no request
+  // made before it may bring the old rate back. A waiting request is dropped
+  // once we see the reset, unless a newer one has come since.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      clock_reset_q <= 1'b0;
-    end else if (!time_rst_ni) begin
-      clock_reset_q <= 1'b1;
-    end else if (issue_inc || issue_servo) begin
-      clock_reset_q <= 1'b0;
+      pending_old_q <= 1'b0;
+    end else if (inc_request) begin
+      pending_old_q <= 1'b0;
+    end else if (!clock_running) begin
+      pending_old_q <= 1'b1;
+    end
+  end
+
+  // An increment job in flight is judged by a flag that the clock unit's
+  // reset clears at once, so the answer of a job issued before or during that
+  // reset is dropped however short the reset was. The flag is only read into
+  // the rate load, which goes to the clock unit while it is still in reset.
+  logic inc_after_clock_reset_q;
+
+  always_ff @(posedge clk_i or negedge time_rst_ni) begin
+    if (!time_rst_ni) begin
+      inc_after_clock_reset_q <= 1'b0;
+    end else if (issue_inc) begin
+      inc_after_clock_reset_q <= 1'b1;
     end
   end
 
@@ -440,7 +466,7 @@ module omp_ts_servo
       end else if (answer) begin
         job_valid_q <= 1'b0;
       end
-      pending_q <= inc_waiting && !issue_inc && time_rst_ni;
+      pending_q <= inc_waiting && !issue_inc;
     end
   end
 
@@ -474,7 +500,7 @@ module omp_ts_servo
   omp_ts_inc_t  rate_inc_q;
   omp_ts_rate_t rate_load_rate_q;
 
-  assign stale = latest_inc != job_first_q[IncWidth-1:0] || clock_reset_q || !time_rst_ni;
+  assign stale = latest_inc != job_first_q[IncWidth-1:0] || !inc_after_clock_reset_q;
   assign load  = answer && job_kind_q == JobIncrement && !job_i.error && !stale;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -520,9 +546,9 @@ module omp_ts_servo
     end
   end
 
-  assign info_o.locked   = locked_q;
-  assign info_o.holdover = holdover_q;
-  assign info_o.offset   = offset_q;
+  assign info_o.locked         = locked_q;
+  assign info_o.holdover       = holdover_q;
+  assign info_o.offset         = offset_q;
 
   assign evt_o.stepped         = servo_step_valid;
   assign evt_o.stale           = stale_event;
@@ -530,8 +556,7 @@ module omp_ts_servo
   assign evt_o.holdover_change = holdover_change_q;
 
   // Magnitude of an offset folded by its sign against a threshold in 2^-16 ns
-  function automatic logic below_thresh(input logic [ServoWidth-1:0] folded,
-                                        input logic negative,
+  function automatic logic below_thresh(input logic [ServoWidth-1:0] folded, input logic negative,
                                         input logic [ThreshWidth-1:0] thresh);
     logic high_zero;
     high_zero = folded[ServoWidth-1:ThreshWidth] == '0;
