@@ -39,6 +39,24 @@ foreach corner $corners {
   read_spef -corner $corner $results/6_final.spef
 }
 
+# Die and utilization
+# Fill and decap cells (class CORE SPACER) are left out of the cell area.
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set die [$block getDieArea]
+set core [$block getCoreArea]
+set cell_area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master getType] eq "CORE_SPACER"} {
+    continue
+  }
+  set cell_area [expr {$cell_area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+}
+set core_area [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
+figure "die size" [format "%.1f x %.1f um" [expr {double([$die dx]) / $dbu}] [expr {double([$die dy]) / $dbu}]]
+figure "utilization" [format "%.1f %% of %.0f um2" [expr {100.0 * $cell_area / $core_area}] $core_area]
+
 # Unrouted nets: a signal net with two pins or more and no wire
 set unrouted 0
 set signal_nets 0
