@@ -83,6 +83,35 @@ pnr: synth-$(PNR_TOP)
 	@cat $(PNR_REPORTS)/signoff.txt
 	@grep -q "^result pass" $(PNR_REPORTS)/signoff.txt
 
+# Layout of the time synchronization core, with its own settings in
+# syn/config_tsync.mk and the port's hooks and sign-off script. The core is
+# laid out whole at its default four ports.
+TS_PNR_THREADS ?= 3
+TS_PNR_WORK     = $(abspath $(BUILD))/pnr_tsync
+TS_PNR_RESULTS  = $(TS_PNR_WORK)/results/asap7/$(TS_SYNTH_TOP)/base
+TS_PNR_REPORTS  = $(TS_PNR_WORK)/reports/asap7/$(TS_SYNTH_TOP)/base
+TS_PNR_LOGS     = $(TS_PNR_WORK)/logs/asap7/$(TS_SYNTH_TOP)/base
+
+TS_PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config_tsync.mk) \
+  DESIGN_NAME=$(TS_SYNTH_TOP) WORK_HOME=$(TS_PNR_WORK) FLOW_HOME=$(FLOW_HOME) \
+  TS_SYN_BUILD=$(abspath $(TS_SYN_BUILD)) OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(TS_PNR_THREADS)
+
+.PHONY: pnr-tsync
+pnr-tsync: synth-tsync
+	rm -rf $(TS_PNR_RESULTS) $(TS_PNR_REPORTS) $(TS_PNR_LOGS) $(TS_PNR_WORK)/objects/asap7/$(TS_SYNTH_TOP)
+	mkdir -p $(TS_PNR_RESULTS)
+	cp $(TS_SYN_BUILD)/$(TS_SYNTH_TOP)/$(TS_SYNTH_TOP).v $(TS_PNR_RESULTS)/1_2_yosys.v
+	cp $(TS_SYNTH_SDC) $(TS_PNR_RESULTS)/1_2_yosys.sdc
+	@start=$$(date +%s); \
+	$(TS_PNR_FLOW) -o $(TS_PNR_RESULTS)/1_2_yosys.v -o $(TS_PNR_RESULTS)/1_2_yosys.sdc finish \
+	  > $(TS_PNR_WORK)/$(TS_SYNTH_TOP).log 2>&1; rc=$$?; \
+	echo "$$(( $$(date +%s) - start )) s" > $(TS_PNR_WORK)/$(TS_SYNTH_TOP).time.txt; \
+	if [ $$rc -ne 0 ]; then tail -n 30 $(TS_PNR_WORK)/$(TS_SYNTH_TOP).log; exit 1; fi
+	$(TS_PNR_FLOW) run RUN_SCRIPT=$(abspath syn/signoff.tcl) > $(TS_PNR_WORK)/$(TS_SYNTH_TOP).signoff.log 2>&1
+	@cat $(TS_PNR_REPORTS)/signoff.txt
+	@echo "layout run time $$(cat $(TS_PNR_WORK)/$(TS_SYNTH_TOP).time.txt)"
+	@grep -q "^result pass" $(TS_PNR_REPORTS)/signoff.txt
+
 # Gate-level simulation of the synthesized port with the kit's cell models,
 # zero delay. The testbench's probes and binds into the RTL hierarchy
 # (GLS_TB_DROP) are left out.
