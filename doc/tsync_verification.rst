@@ -454,9 +454,62 @@ Before the port counters took their events a cycle late, the eight-port run
 missed the clock by 4.5 ps from ``msg_rsp_i`` through a sent-frame event into
 its 32-bit count.
 
+Layout
+------
+
+``make pnr-tsync`` synthesizes the core at its default four ports and lays
+it out whole, not at a reduced size or unit by unit, with the settings in
+``syn/config_tsync.mk`` and the constraints in ``syn/omp_tsync.sdc``. It uses
+the port's hooks, so the reset trees are timed from clock tree synthesis on
+and a second detailed route runs if the first leaves violations. The layout
+is then read back at the slow (WC) and fast (BC) corners, and the target
+fails unless every signal net is routed, the router reports no violation,
+every port but the clock has a minimum and a maximum delay, and setup and
+hold slack are not negative at either corner. There are no macros, so the
+floorplan is a square core started at 45% utilization with pins on all four
+edges.
+
+The figures below are from the one run made. The run time is the wall time of the layout on three threads, with
+the machine shared, and does not include the 50 s of synthesis before it.
+The router's peak memory was 3.0 GB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Four ports (``make pnr-tsync``)
+   * - Die
+     - 251.4 um x 251.4 um
+   * - Utilization
+     - 48.4% of the 61,100 um2 core, fill and decap cells left out
+   * - Standard cells
+     - 200,698 (178,696 after synthesis), with 45,179 flops, fill and tap
+       cells left out
+   * - Unrouted nets
+     - 0 of 202,717 signal nets
+   * - Router violations
+     - 0
+   * - Setup slack, WC and BC
+     - +117.9 ps and +308.2 ps
+   * - Hold slack, WC and BC
+     - +54.5 ps and +21.9 ps
+   * - Run time
+     - 556 s
+
+The worst setup path at WC ends at ``ptp_time_o[34]``, whose budget leaves
+only 30% of the period for the path from ``u_clock.ptp_time_q`` to the pin.
+The worst path between registers is still the divider's remainder
+(``u_arith.u_div.rem_q[15]``, +173.7 ps), and the worst from an input ends
+in a receive tap's phase register (+196.4 ps). The worst hold path at BC
+ends in a transmit tap's timestamp adder
+(``g_port[2].u_tx_tap.u_stamp.u_add.sec3_q[51]``). The slack figures come
+from the router's own timing engine on its extracted parasitics. No
+separate DRC or LVS deck was run on the layout, and the eight-port
+configuration has not been laid out.
+
 Not yet measured
 ----------------
 
 Line and branch coverage of the core under Verilator is not yet part of
-``make coverage``, so no coverage figure is given for it. The core has not
-been laid out, and no equivalence check of its netlist has been run.
+``make coverage``, so no coverage figure is given for it. No equivalence
+check of the core's synthesized or routed netlist has been run.
