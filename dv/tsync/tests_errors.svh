@@ -861,7 +861,7 @@ task automatic err_wait_quiet(input int c, input int p, input real span_us);
   interval_fs = err_interval_cycles() * clock_model[c].period_fs;
   span = longint'(span_us * 1.0e9);
   before_fs = 1_000_000_000;
-  after_fs = (port_speed[c][p] == Speed1G) ? 9_000_000_000 : 7_000_000_000;
+  after_fs = (port_speed[c][p] == Speed1G) ? 64'sd9_000_000_000 : 64'sd7_000_000_000;
   for (int i = tx_frames[c][p].size() - 1; i >= 0; i--) begin
     if (tx_frames[c][p][i].is_type(MsgPdelayReq)) begin
       bases.push_back(tx_frames[c][p][i].medium_fs);
@@ -1826,7 +1826,7 @@ endfunction
 
 function automatic void err_script_rate_from(input longint t_fs, input real rate);
   longint base;
-  base = (err_script_from.size() == 0) ? longint'(1000_999_800_000) * 65536 : err_script_units(t_fs);
+  base = (err_script_from.size() == 0) ? 64'sd1000_999_800_000 * 65536 : err_script_units(t_fs);
   err_script_from.push_back(t_fs);
   err_script_base.push_back(base);
   err_script_rate.push_back(rate);

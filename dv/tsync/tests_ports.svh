@@ -924,7 +924,7 @@ task automatic check_port_counters(input int p);
   peer_frames = tx_frames[far_core[CoreDut][p]][far_port[CoreDut][p]];
   peer_sent = peer_frames.size();
   peer_old = 0;
-  foreach (peer_frames[i]) if (peer_frames[i].medium_fs < now_fs() - 5_000_000_000) peer_old++;
+  foreach (peer_frames[i]) if (peer_frames[i].medium_fs < now_fs() - 64'sd5_000_000_000) peer_old++;
   tb_check(port_rx_frames[p] >= peer_old && port_rx_frames[p] <= peer_sent, $sformatf(
            "port %0d: %0d frames handed to the fabric, the peer sent %0d (%0d more than 5 us ago)", p,
            port_rx_frames[p], peer_sent, peer_old));
