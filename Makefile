@@ -68,21 +68,24 @@ elab: | $(BUILD)
 	$(ELAB_TS_CMD) > $(BUILD)/elab_tsync.txt 2>&1 || (cat $(BUILD)/elab_tsync.txt; exit 1)
 	@tail -n 3 $(BUILD)/elab_tsync.txt
 
-# Every unit seed and top-level test under Verilator from one coverage build
-# per testbench, with line and branch coverage of rtl/ merged over them and
-# the cover points of dv/tb/omp_cover.sv. It fails on a failed run, a figure
-# below 90% or a cover point without a hit. Known failures are those of the
-# lists, dv/unit/NAME/known and, under Verilator alone,
-# dv/coverage/known_verilator.tsv.
+# Every unit seed and top-level test of the port and of the time
+# synchronization core under Verilator, from one coverage build per
+# testbench and set of defines. Line and branch coverage is merged into one
+# report and tallied apart: rtl/ from the port's runs with the cover points
+# of dv/tb/omp_cover.sv, and rtl/tsync/ from the core's runs. It fails on a
+# failed run, a port figure below 90% or a cover point without a hit. A core
+# figure below 90% is printed as an unmet target of the core and does not
+# fail it. Known failures are those of the lists, dv/unit/NAME/known and,
+# under Verilator alone, dv/coverage/known_verilator.tsv.
 VL_JOBS ?= $(shell nproc)
+VL_FILES = --rtl-f $(RTL_F) --macro-f $(MACRO_F) --tb-f $(TB_F) --ts-rtl-f $(TS_RTL_F)
 coverage: | $(BUILD)
-	$(PYTHON) dv/coverage/run_coverage.py --jobs $(VL_JOBS) --build $(BUILD)/cov \
-	  --rtl-f $(RTL_F) --macro-f $(MACRO_F) --tb-f $(TB_F)
+	$(PYTHON) dv/coverage/run_coverage.py --jobs $(VL_JOBS) --build $(BUILD)/cov $(VL_FILES)
 
 # The same runs judged as tests only, reusing the coverage build when current
 test-verilator: | $(BUILD)
 	$(PYTHON) dv/coverage/run_coverage.py --tests-only --reuse --jobs $(VL_JOBS) --build $(BUILD)/cov \
-	  --rtl-f $(RTL_F) --macro-f $(MACRO_F) --tb-f $(TB_F)
+	  $(VL_FILES)
 
 # Murphi models of the protocols, outside CI
 model: | $(BUILD)

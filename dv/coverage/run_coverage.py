@@ -1,5 +1,7 @@
 #!/usr/bin/env python3
-"""Line, branch and cover point coverage of rtl/ from the top-level and unit testbenches, under Verilator.
+"""Line, branch and cover point coverage of rtl/ from the top-level and unit testbenches of the
+port and of the time synchronization core, under Verilator. The core's figure over rtl/tsync/ is
+tallied from its own runs, apart from the port's.
 
 With --tests-only the same runs are only judged."""
 
@@ -40,10 +42,18 @@ OPT_SLOW = "-O0"
 OPT_GLOBAL = "-O2"
 UNITS_AT_O1 = {"eq_mgr", "frer_gen", "gcl_sched", "gcl_walker", "ing_buf", "mm_tx", "stream_gate"}
 
+# The time synchronization core's testbenches keep their tasks as calls and
+# are compiled at -O1. Inlined, tb_tsync was still verilating after 90 CPU s
+# where it takes 7 s with calls. At -O2 its build took half again as long and
+# two tests ran only 2% and 9% faster, which about pays for the build and no
+# more. Its runs spend their time in the design and its sampled assertion
+# values, not in the testbench.
+OPT_CORE = "-O1"
 
-def verilator_command(top, filelists, obj, jobs, keep_calls):
+
+def verilator_command(top, filelists, obj, jobs, keep_calls, timescale="1ns/1ps", defines=()):
     command = ["verilator", "--cc", "--exe", "--timing", "--assert",
-               "--coverage-line", "--coverage-user"]
+               "--coverage-line", "--coverage-user"] + list(defines)
     # The top-level testbench keeps its tasks and functions as calls. Inlined,
     # its tests made one coroutine of 600,000 lines that took over an hour to
     # verilate and compile. Only its tasks touch module variables (IMPURE),
@@ -56,7 +66,7 @@ def verilator_command(top, filelists, obj, jobs, keep_calls):
     # assignments, seeded per run.
     command += ["-j", str(jobs), "--output-split", "20000", "--output-split-cfuncs", "2000",
                 "--x-assign", "unique", "--x-initial", "unique",
-                "--timescale", "1ns/1ps", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                "--timescale", timescale, "-Wno-fatal", "-Wno-lint", "-Wno-style",
                 "--top-module", top, "--prefix", "Vsim", "-Mdir", str(obj), "-o", "sim",
                 str(HERE / "verilator.vlt"), str(HERE / "sim_main.cpp")]
     for filelist in filelists:
@@ -105,12 +115,12 @@ def stale(binary, filelists):
 
 
 def compile_testbench(name, top, filelists, folder, jobs, reuse, opt_fast, keep_calls=False,
-                      runtime=None):
+                      runtime=None, timescale="1ns/1ps", defines=()):
     """Verilate and compile one testbench, return (binary or None, seconds)."""
     folder.mkdir(parents=True, exist_ok=True)
     obj = folder / "obj"
     binary = obj / "sim"
-    command = verilator_command(top, filelists, obj, jobs, keep_calls)
+    command = verilator_command(top, filelists, obj, jobs, keep_calls, timescale, defines)
     stamp = obj / "command.txt"
     if reuse and binary.exists() and stamp.exists() and not stale(binary, filelists):
         build = make_command(obj, jobs, runtime, opt_fast)
@@ -129,7 +139,7 @@ def compile_testbench(name, top, filelists, folder, jobs, reuse, opt_fast, keep_
             returncode, more = run_measured(build, log, None)
             cpu += more
     seconds = time.monotonic() - start
-    CPU_SECONDS[0] += cpu
+    charge(cpu)
     ok = returncode == 0 and binary.exists()
     if ok:
         stamp.write_text(shlex.join(command) + "\n" + shlex.join(build) + "\n")
@@ -146,8 +156,16 @@ def shared_runtime(obj):
             if (obj / f"{name}.o").exists()}
 
 
-# CPU seconds of every build and run, children included
-CPU_SECONDS = [0.0]
+# CPU seconds of every build and run, children included, by block. A pool
+# thread names the block it works for before it starts.
+CPU_SECONDS = {"port": 0.0, "tsync": 0.0}
+CPU_LOCK = threading.Lock()
+BLOCK = threading.local()
+
+
+def charge(seconds):
+    with CPU_LOCK:
+        CPU_SECONDS[getattr(BLOCK, "name", "port")] += seconds
 
 
 def run_measured(command, log, timeout):
@@ -187,7 +205,8 @@ def simulate(binary, arguments, seed, folder, timeout):
     with open(folder / "sim.log", "w") as log:
         returncode, cpu = run_measured(command, log, timeout)
     seconds = time.monotonic() - start
-    CPU_SECONDS[0] += cpu
+    charge(cpu)
+    (folder / "cpu_seconds.txt").write_text(f"{cpu:.1f}\n")
     if returncode is None:
         return "TIMEOUT", seconds
     if returncode < 0:
@@ -211,8 +230,10 @@ def read_known_verilator():
     return known
 
 
-def read_lists(paths, known_verilator):
-    """Tests as (name, seed, plusargs, known reason) from the top-level lists."""
+def read_lists(paths, known_verilator, prefix=""):
+    """Tests as (name, seed, plusargs, known reason) from the top-level lists. The
+    runs of the time synchronization core are named in known_verilator.tsv with
+    the prefix of their testbench, such as "tsync NAME"."""
     tests = []
     for path in paths:
         for line in path.read_text().splitlines():
@@ -221,7 +242,7 @@ def read_lists(paths, known_verilator):
             if not fields:
                 continue
             known = re.match(r"\s*KNOWN:\s*(.*)", comment)
-            reason = known.group(1) if known else known_verilator.get(fields[0], "")
+            reason = known.group(1) if known else known_verilator.get(prefix + fields[0], "")
             tests.append((fields[0], int(fields[1]), fields[2:], reason))
     return tests
 
@@ -248,7 +269,7 @@ def write_frames(seed, prefix):
         except Exception as problem:
             return f"{type(problem).__name__}: {problem}"
         finally:
-            CPU_SECONDS[0] += time.thread_time() - started
+            charge(time.thread_time() - started)
 
 
 def run_top(binary, test, build, timeout):
@@ -268,7 +289,7 @@ def run_top(binary, test, build, timeout):
         with open(folder / "capture.log", "w") as log:
             returncode, cpu = run_measured([sys.executable, "dv/scripts/check_capture.py", "--dir",
                                             str(folder)], log, None)
-        CPU_SECONDS[0] += cpu
+        charge(cpu)
         if returncode != 0:
             status, cause = "FAIL", "capture check"
     (folder / "seconds.txt").write_text(f"{seconds:.1f}\n")
@@ -294,7 +315,64 @@ def run_unit(binary, unit, seed, build, timeout, known_verilator):
     name = f"unit {unit} seed {seed}"
     known = read_known(unit).get(seed, "") or known_verilator.get(name, "")
     return dict(name=name, status=status, cause="" if status == "PASS" else "simulation",
-                seconds=seconds, known=known, folder=folder)
+                seconds=seconds, known=known, folder=folder, block=getattr(BLOCK, "name", "port"))
+
+
+# Time synchronization core
+
+CORE_FOLDER = "rtl/tsync/"
+CORE_TIMESCALE = "1ns/1fs"
+
+
+def in_core(name):
+    return name.startswith(CORE_FOLDER)
+
+
+def split_defines(plusargs):
+    """A list line's arguments as (build defines, run-time plusargs)."""
+    defines = tuple(sorted(item for item in plusargs if item.startswith("+define+")))
+    return defines, [item for item in plusargs if not item.startswith("+define+")]
+
+
+def model_name(defines):
+    """Folder of the tb_tsync build for a set of defines, "base" without any."""
+    if not defines:
+        return "base"
+    return "_".join(re.sub(r"\W", "_", item[len("+define+"):]) for item in defines)
+
+
+def run_core(binary, test, build, timeout):
+    name, seed, plusargs, known = test
+    folder = build / "tsync" / name
+    folder.mkdir(parents=True, exist_ok=True)
+    arguments = [f"+TEST={name}"] + split_defines(plusargs)[1]
+    status, seconds = simulate(binary, arguments, seed, folder, timeout)
+    (folder / "seconds.txt").write_text(f"{seconds:.1f}\n")
+    return dict(name=f"tsync {name}", status=status, cause="" if status == "PASS" else "simulation",
+                seconds=seconds, known=known, folder=folder, block="tsync")
+
+
+def run_core_ports(binary, test, build, timeout):
+    """A test of the core joined to two ports, then the check of the PTP
+    capture that each test writes, which passes only on a capture."""
+    name, seed, plusargs, known = test
+    folder = build / "tsync_ports" / name
+    folder.mkdir(parents=True, exist_ok=True)
+    for stale_file in ("capture.pcap", "capture_expected.tsv"):
+        (folder / stale_file).unlink(missing_ok=True)
+    arguments = [f"+TEST={name}", f"+CAPTURE_DIR={folder}"] + plusargs
+    status, seconds = simulate(binary, arguments, seed, folder, timeout)
+    cause = "" if status == "PASS" else "simulation"
+    with open(folder / "capture.log", "w") as log:
+        returncode, cpu = run_measured([sys.executable, "dv/scripts/check_ptp_capture.py",
+                                        str(folder / "capture.pcap"),
+                                        str(folder / "capture_expected.tsv")], log, None)
+    charge(cpu)
+    if status == "PASS" and returncode != 0:
+        status, cause = "FAIL", "capture check"
+    (folder / "seconds.txt").write_text(f"{seconds:.1f}\n")
+    return dict(name=f"tsync_ports {name}", status=status, cause=cause, seconds=seconds,
+                known=known, folder=folder, block="tsync")
 
 
 def report_run(result):
@@ -352,7 +430,7 @@ def in_rtl(name):
     return name.startswith("rtl/") and not name.startswith("rtl/macros/")
 
 
-def tally(points, exclusions):
+def tally(points, exclusions, keep=in_rtl):
     """Per file: line counts, branch arms and user cover points, with exclusions applied."""
     files = {}
     used = set()
@@ -367,7 +445,7 @@ def tally(points, exclusions):
     for keys, count in points:
         name = keys.get("f", "")
         page = keys.get("page", "")
-        if not in_rtl(name):
+        if not keep(name):
             continue
         entry = files.setdefault(name, dict(lines={}, branches={}, excluded=0))
         if page.startswith("v_line") or page.startswith("v_branch"):
@@ -446,7 +524,7 @@ def totals(files):
             percent(sum(1 for count in arms if count), len(arms)))
 
 
-def summarize(files, build, rtl_files):
+def summarize(files, build, rtl_files, suffix=""):
     """Write the per-file table and the unreached points, return the two totals."""
     rows = []
     for name, entry in files.items():
@@ -481,7 +559,7 @@ def summarize(files, build, rtl_files):
             text.append(f"{name:44} no coverage data: in no passing run")
         else:
             text.append(f"{name:44} no procedural code to count")
-    (build / "summary.txt").write_text("\n".join(text) + "\n")
+    (build / f"summary{suffix}.txt").write_text("\n".join(text) + "\n")
     print("\n".join(text))
 
     # Least covered first, by the lower of the two figures
@@ -500,40 +578,62 @@ def summarize(files, build, rtl_files):
             text.append(f"  line {part:12} {source[first - 1].strip()[:90]}")
         for line, kind, _ in arms:
             text.append(f"  arm  {line:<5} {kind:9} {source[line - 1].strip()[:80]}")
-    (build / "unreached.txt").write_text("\n".join(text) + "\n")
+    (build / f"unreached{suffix}.txt").write_text("\n".join(text) + "\n")
     return percent(total[0], total[1]), percent(total[2], total[3]), missing
 
 
-def merge_and_report(results, build, rtl_f, exclusions, errors):
-    """Merge the counters of the runs and print the summary, return the exit status."""
-    # Merge. Only passing runs count, and a failing one is merged apart for comparison.
-    passing = [r["folder"] / "coverage.dat" for r in results
+def merge(results, build, name, block=None):
+    """Merge the counters of the passing runs of a block, or of all blocks, into
+    build/name and the counters of every run beside it. Return whether any
+    failing run was left out."""
+    runs = [r for r in results if block is None or r.get("block", "port") == block]
+    passing = [r["folder"] / "coverage.dat" for r in runs
                if r["status"] == "PASS" and (r["folder"] / "coverage.dat").exists()]
-    every = [r["folder"] / "coverage.dat" for r in results
+    every = [r["folder"] / "coverage.dat" for r in runs
              if r["folder"] and (r["folder"] / "coverage.dat").exists()]
-    for name, inputs in (("coverage.dat", passing), ("coverage_all.dat", every)):
-        (build / name).unlink(missing_ok=True)
+    for target, inputs in ((name, passing), (name.replace(".dat", "_all.dat"), every)):
+        (build / target).unlink(missing_ok=True)
         if inputs:
-            subprocess.run(["verilator_coverage", "--write", str(build / name)]
+            subprocess.run(["verilator_coverage", "--write", str(build / target)]
                            + [str(path) for path in inputs], cwd=ROOT, check=True,
                            stdout=subprocess.DEVNULL)
+    return bool(passing), every != passing
+
+
+def rtl_of(filelist, keep):
+    return [name for name in (line.strip() for line in (ROOT / filelist).read_text()
+                              .splitlines()) if keep(name)]
+
+
+def merge_and_report(results, build, rtl_f, ts_rtl_f, exclusions, errors):
+    """Merge the counters of the runs and print the summary, return the exit status."""
+    # Merge. Only passing runs count, and a failing one is merged apart for
+    # comparison. The report holds both blocks, and each block is tallied
+    # from its own runs, so a port run through the shared files never counts
+    # for the core, nor the other way round.
+    passing, _ = merge(results, build, "coverage.dat")
     if not passing:
         print("FAIL no passing run wrote coverage")
         return 1
+    port_passing, port_failing = merge(results, build, "coverage_port.dat", "port")
+    core_passing, core_failing = merge(results, build, "coverage_tsync.dat", "tsync")
     subprocess.run(["verilator_coverage", "--write-info", str(build / "coverage.info"),
                     str(build / "coverage.dat")], cwd=ROOT, check=True, stdout=subprocess.DEVNULL)
     subprocess.run(["verilator_coverage", "--annotate", str(build / "annotated"),
                     "--annotate-min", "1", str(build / "coverage.dat")], cwd=ROOT, check=True,
                    stdout=subprocess.DEVNULL)
+    problems = list(errors)
+    if not port_passing:
+        problems.append("no passing run of the port wrote coverage")
 
-    rtl_files = [name for name in (line.strip() for line in (ROOT / rtl_f).read_text()
-                                   .splitlines()) if in_rtl(name)]
-    points = parse_dat(build / "coverage.dat")
-    files, unused = tally(points, exclusions)
-    line_total, branch_total, missing = summarize(files, build, rtl_files)
+    # Port
+    points = parse_dat(build / "coverage_port.dat") if port_passing else []
+    files, port_unused = tally(points, exclusions)
+    line_total, branch_total, missing = summarize(files, build, rtl_of(rtl_f, in_rtl))
 
-    if every != passing:
-        line_all, branch_all = totals(tally(parse_dat(build / "coverage_all.dat"), exclusions)[0])
+    if port_failing:
+        line_all, branch_all = totals(tally(parse_dat(build / "coverage_port_all.dat"),
+                                            exclusions)[0])
         print(f"with the failing runs too: lines {line_all:.1f}%, branches {branch_all:.1f}%")
 
     # Cover points: the covergroup bins are judged, the cover properties of
@@ -553,8 +653,33 @@ def merge_and_report(results, build, rtl_f, exclusions, errors):
         print(f"  {name:44} {line_figure:6.1f}% {branch_figure:6.1f}%")
     print()
 
-    # Verdict
-    problems = list(errors)
+    # Time synchronization core, from its own runs and over rtl/tsync/ only
+    print("time synchronization core, rtl/tsync/:")
+    core_points = parse_dat(build / "coverage_tsync.dat") if core_passing else []
+    core_files, core_unused = tally(core_points, exclusions, in_core)
+    core_line, core_branch, core_missing = summarize(core_files, build, rtl_of(ts_rtl_f, in_core),
+                                                     "_tsync")
+    if core_failing:
+        line_all, branch_all = totals(tally(parse_dat(build / "coverage_tsync_all.dat"),
+                                            exclusions, in_core)[0])
+        print(f"with the failing runs too: lines {line_all:.1f}%, branches {branch_all:.1f}%")
+    print()
+    print("ten least covered files of the core (lines, branches):")
+    for name, line_figure, branch_figure in least_covered(core_files)[:10]:
+        print(f"  {name:44} {line_figure:6.1f}% {branch_figure:6.1f}%")
+    print()
+    unmet = []
+    if not core_passing:
+        unmet.append("no passing run of the core wrote coverage")
+    unmet += [f"{name}: no coverage data" for name in core_missing]
+    if core_line < TARGET:
+        unmet.append(f"line coverage {core_line:.1f}% is below {TARGET:.0f}%")
+    if core_branch < TARGET:
+        unmet.append(f"branch coverage {core_branch:.1f}% is below {TARGET:.0f}%")
+
+    # Verdict. The core's figures are reported against their target but do
+    # not fail the run, its failed tests do.
+    unused = [row for row in port_unused if row in core_unused]
     problems += [f"exclusion matches no point: {row[0]} {row[1]}-{row[2]} {row[3]}"
                  for row in unused]
     problems += [f"{r['name']}" + ("" if r["status"] == "FAIL" else f" ({r['status']})")
@@ -572,10 +697,13 @@ def merge_and_report(results, build, rtl_f, exclusions, errors):
     print(f"{passed} passed, {len(results) - passed - known} failed, {known} known failures")
     print(f"line coverage {line_total:.1f}%, branch coverage {branch_total:.1f}%"
           f" (summary in {build / 'summary.txt'})")
+    print(f"time synchronization core: line coverage {core_line:.1f}%, branch coverage"
+          f" {core_branch:.1f}%, target {TARGET:.0f}% (summary in {build / 'summary_tsync.txt'})")
+    for problem in unmet:
+        print(f"UNMET time synchronization core target: {problem}")
     for problem in problems:
         print(f"FAIL {problem}")
     return 1 if problems else 0
-
 
 
 def main():
@@ -584,6 +712,9 @@ def main():
     parser.add_argument("--rtl-f", default="rtl/omp_tsn_port.f")
     parser.add_argument("--macro-f", default="rtl/macros.f")
     parser.add_argument("--tb-f", default="dv/tb/tb_files.f")
+    parser.add_argument("--ts-rtl-f", default="rtl/omp_tsync.f")
+    parser.add_argument("--ts-tb-f", default="dv/tsync/tb_files.f")
+    parser.add_argument("--ts-ports-f", default="dv/tsync/tb_ports_files.f")
     parser.add_argument("--jobs", type=int, default=cores(), help="parallel jobs, nproc by default")
     parser.add_argument("--timeout", type=int, default=3600, help="seconds per simulation")
     parser.add_argument("--reuse", action="store_true",
@@ -607,47 +738,93 @@ def main():
         print(error)
     known_verilator = read_known_verilator()
 
-    # One top-level binary for every test
-    rtl = [args.rtl_f, args.macro_f]
-    top_binary, top_seconds = compile_testbench("top", "tb_top", rtl + [args.tb_f], build / "top",
-                                                args.jobs, args.reuse, OPT_TOP, keep_calls=True)
-
     # Every top-level test from the one binary, the longest first, and beside
     # them every unit testbench, built on one job and then run seed by seed
     tests = read_lists(sorted((ROOT / "dv" / "tests").glob("list_*.txt")), known_verilator)
     if only:
         tests = [test for test in tests if only.search(test[0])]
+    top_binary, top_seconds = None, 0.0
+    if tests:
+        top_binary, top_seconds = compile_testbench("top", "tb_top", [args.rtl_f, args.macro_f,
+                                                                      args.tb_f], build / "top",
+                                                    args.jobs, args.reuse, OPT_TOP,
+                                                    keep_calls=True)
     tests.sort(key=lambda test: -last_seconds(build / "top" / test[0]))
-    # Units of the time synchronization core name their own file list and are
-    # not yet measured here
-    units = sorted(path.name for path in (ROOT / "dv" / "unit").iterdir()
-                   if path.is_dir() and not (path / "rtl").exists())
+    # A unit of the time synchronization core names the make variable of its
+    # file list in dv/unit/NAME/rtl
+    unit_rtl = {"RTL_F": [args.rtl_f, args.macro_f], "TS_RTL_F": [args.ts_rtl_f]}
+    units = {}
+    for path in sorted((ROOT / "dv" / "unit").iterdir()):
+        variable = (path / "rtl").read_text().strip() if (path / "rtl").exists() else "RTL_F"
+        if path.is_dir() and (not only or only.search(f"unit {path.name}")):
+            units[path.name] = variable
+
+    # The core's tests, one tb_tsync build per set of defines in the lists
+    core_tests = read_lists(sorted((ROOT / "dv" / "tests" / "tsync").glob("list_*.txt")),
+                            known_verilator, "tsync ")
+    ports_tests = read_lists([ROOT / "dv" / "tests" / "tsync_ports" / "list_ports.txt"],
+                             known_verilator, "tsync_ports ")
     if only:
-        units = [unit for unit in units if only.search(f"unit {unit}")]
+        core_tests = [test for test in core_tests if only.search(f"tsync {test[0]}")]
+        ports_tests = [test for test in ports_tests if only.search(f"tsync_ports {test[0]}")]
+    core_tests.sort(key=lambda test: -last_seconds(build / "tsync" / test[0]))
+    models = {}
+    for test in core_tests:
+        models.setdefault(split_defines(test[2])[0], []).append(test)
 
     runtime = shared_runtime(build / "top" / "obj")
 
     def unit_runs(unit):
-        binary = compile_testbench(f"unit {unit}", f"tb_{unit}", rtl + [f"dv/unit/{unit}/files.f"],
-                                   build / "unit" / unit, 1, args.reuse,
-                                   "-O1" if unit in UNITS_AT_O1 else OPT_UNIT, runtime=runtime)[0]
+        variable = units[unit]
+        opt = "-O1" if unit in UNITS_AT_O1 else OPT_UNIT
+        binary = compile_testbench(f"unit {unit}", f"tb_{unit}",
+                                   unit_rtl[variable] + [f"dv/unit/{unit}/files.f"],
+                                   build / "unit" / unit, 1, args.reuse, opt, runtime=runtime)[0]
         seeds_file = ROOT / "dv" / "unit" / unit / "seeds"
         seeds = seeds_file.read_text().split() if seeds_file.exists() else ["1"]
         if not binary:
             return [dict(name=f"unit {unit} seed {seed}", status="FAIL", cause="build",
-                         seconds=0.0, known="", folder=None) for seed in seeds]
+                         seconds=0.0, known="", folder=None, block=BLOCK.name) for seed in seeds]
         return [run_unit(binary, unit, int(seed), build, args.timeout, known_verilator)
                 for seed in seeds]
+
+    def in_block(block, function, *arguments):
+        BLOCK.name = block
+        return function(*arguments)
+
+    def submit(block, function, *arguments):
+        return pool.submit(in_block, block, function, *arguments)
+
+    def core_model(label, defines, group, filelists, top, runner):
+        """Build one model of the core's testbenches on one job, then queue its tests."""
+        name = model_name(defines) if label == "tsync" else label
+        binary = compile_testbench(f"{top} {name}", top, filelists,
+                                   build / "tsync_models" / name, 1, args.reuse, OPT_CORE,
+                                   keep_calls=True, runtime=runtime, timescale=CORE_TIMESCALE,
+                                   defines=defines)[0]
+        if not binary:
+            return [dict(name=f"{label} {test[0]}", status="FAIL", cause="build", seconds=0.0,
+                         known=test[3], folder=None, block="tsync") for test in group]
+        return [submit("tsync", runner, binary, test, build, args.timeout) for test in group]
 
     results = []
     start = time.monotonic()
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        # Tests that took over two minutes last time go ahead of the units
+        # Tests that took over two minutes last time go ahead of the builds
+        # of the core and of the units, and the core's tests follow their build
         long_tests = [test for test in tests if last_seconds(build / "top" / test[0]) > 120]
-        top_jobs = [pool.submit(run_top, top_binary, test, build, args.timeout)
+        top_jobs = [submit("port", run_top, top_binary, test, build, args.timeout)
                     for test in long_tests if top_binary]
-        unit_jobs = [pool.submit(unit_runs, unit) for unit in units]
-        top_jobs += [pool.submit(run_top, top_binary, test, build, args.timeout)
+        core_jobs = [submit("tsync", core_model, "tsync", defines, group,
+                            [args.ts_rtl_f, args.ts_tb_f], "tb_tsync", run_core)
+                     for defines, group in sorted(models.items())]
+        if ports_tests:
+            core_jobs.append(submit("tsync", core_model, "tsync_ports", (), ports_tests,
+                                    [args.rtl_f, args.macro_f, args.ts_rtl_f, args.ts_ports_f],
+                                    "tb_tsync_ports", run_core_ports))
+        unit_jobs = [submit("port" if units[unit] == "RTL_F" else "tsync", unit_runs, unit)
+                     for unit in units]
+        top_jobs += [submit("port", run_top, top_binary, test, build, args.timeout)
                      for test in tests if top_binary and test not in long_tests]
         results += [dict(name=test[0], status="FAIL", cause="build", seconds=0.0, known=test[3],
                          folder=None) for test in tests if not top_binary]
@@ -658,6 +835,10 @@ def main():
             for result in job.result():
                 results.append(result)
                 report_run(result)
+        for job in core_jobs:
+            for run in job.result():
+                results.append(run if isinstance(run, dict) else run.result())
+                report_run(results[-1])
     run_seconds = time.monotonic() - start
 
     report = [f"{r['status']:7} {r['seconds']:8.1f} s  {r['name']}"
@@ -666,7 +847,9 @@ def main():
               for r in results]
     timing = (f"{args.jobs} jobs: top build {top_seconds:.0f} s, unit builds and all runs"
               f" {run_seconds:.0f} s, simulation {sum(r['seconds'] for r in results):.0f} s in all,"
-              f" {CPU_SECONDS[0] / 60:.0f} CPU minutes for builds and runs")
+              f" {sum(CPU_SECONDS.values()) / 60:.0f} CPU minutes for builds and runs"
+              f" ({CPU_SECONDS['port'] / 60:.1f} for the port,"
+              f" {CPU_SECONDS['tsync'] / 60:.1f} for the time synchronization core)")
     report.append(timing)
     (build / "runs.txt").write_text("\n".join(report) + "\n")
     print(timing)
@@ -682,7 +865,7 @@ def main():
         print(f"{known} known failures")
         print(f"{passed} passed, {failed} failed in {time.monotonic() - started:.0f} s")
         sys.exit(1 if failed else 0)
-    status = merge_and_report(results, build, args.rtl_f, exclusions, errors)
+    status = merge_and_report(results, build, args.rtl_f, args.ts_rtl_f, exclusions, errors)
     print(f"coverage run took {time.monotonic() - started:.0f} s")
     sys.exit(status)
 
