@@ -724,7 +724,8 @@ def main():
     parser.add_argument("--random-init", action="store_true",
                         help="start every flop and memory at a random value instead of zero")
     parser.add_argument("--only", default="",
-                        help="run only the tests and units whose names match this expression")
+                        help="run only the tests and units whose names match this expression,"
+                        " the core's as \"tsync NAME\" and \"tsync_ports NAME\"")
     args = parser.parse_args()
     global RANDOM_INIT
     RANDOM_INIT = args.random_init
