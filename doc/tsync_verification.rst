@@ -76,8 +76,68 @@ Proofs
 The proofs of the core are in ``dv/formal/tsync`` and run under
 ``make formal`` with the port's.
 
-Not yet measured
-----------------
+Verilator runs and coverage
+---------------------------
 
-Line and branch coverage of the core under Verilator is not yet part of
-``make coverage``, so no coverage figure is given for it.
+``make coverage`` runs the core's whole suite under Verilator beside the
+port's: every line of ``dv/tests/tsync/list_*.txt`` on ``tb_tsync``, every
+line of ``dv/tests/tsync_ports/list_ports.txt`` on ``tb_tsync_ports`` with
+its capture check, and the seeds of ``unit-ts_arith`` and ``unit-ts_rx_tap``.
+The testbenches are built at 1ns/1fs as under the simulator. A ``+define+``
+on a list line needs a build of its own, so ``tb_tsync`` is built twice (two
+and eight ports), and the other plusargs are given at run time. A run passes
+on ``TEST PASSED`` and exit status 0, and a failure fails the target unless
+the list marks it ``KNOWN`` or ``dv/coverage/known_verilator.tsv`` gives its
+cause under Verilator alone. ``make test-verilator`` judges the same runs.
+
+The counters of every run go into one report, but each block is tallied
+from its own runs. The core's figure covers the files of ``rtl/tsync/`` over
+the core's runs only, and the files it shares with the port (``omp_pkg``,
+``omp_rst_sync``, ``omp_crc32`` and ``omp_regs_counters``) count for the port,
+from the port's runs. The target is 90% of lines and 90% of branches. A
+figure below it is printed as an unmet target of the core and does not fail
+``make coverage``. The per-file table is ``build/cov/summary_tsync.txt`` and
+the points never reached are listed in ``build/cov/unreached_tsync.txt``.
+There are no exclusions for the core.
+
+All 88 runs pass under Verilator except ``ts_ports_first_list``, a known
+failure of its list. The figures below were tallied by the script's own
+report over the core's runs alone, because ``make coverage`` as a whole, with
+the port's runs, has not yet been run with the core in it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+   * - Lines of ``rtl/tsync/``
+     - 90%
+     - 94.9% (2,362 of 2,489)
+   * - Branches of ``rtl/tsync/``
+     - 90%
+     - 89.4% (1,003 of 1,122), below the target
+   * - Least covered files (lines, branches)
+     -
+     - ``omp_ts_arith`` 75.3% and 53.5%, ``omp_ts_sync_master`` 89.2% and
+       82.4%, ``omp_ts_frame_track`` 96.5% and 88.9%
+
+Most of the arms missed in ``omp_ts_arith`` are in its step and job tables,
+although ``unit-ts_arith`` runs every job type. That suggests points that
+Verilator places in code evaluated only at elaboration, as with the two
+lines of ``num_requesters`` in ``omp_ts_pkg``, but it has not been confirmed
+against the RTL, so nothing is excluded.
+
+Verilator reads an unsized decimal literal over 32 bits as a signed number
+of just that width, so ``5_000_000_000`` becomes negative. Spans in
+femtoseconds past 32 bits are therefore written sized (``64'sd5_000_000_000``).
+
+The core's part took 65 CPU minutes on the shared machine under heavy load,
+of which 13.6 went to the five builds and 51.5 to the runs (54.4 in a second
+round of the same runs). Each build compiled its own run-time library here,
+where ``make coverage`` links the one of the port's build. With the port's
+139, that is well over the 180 core-minutes of CI. A run takes two to four
+times as long as under the simulator (2,497 CPU seconds for the runs of
+``tb_tsync`` against 1,063 s of wall time in ``make ts-top``), and most of
+that time goes to the design and its sampled assertion values.
+``sync_chain_loaded_1g`` alone takes 9 CPU minutes.
