@@ -152,9 +152,20 @@ module tb_tsync;
 
   // Cores
   for (genvar gc = 0; gc < NumCores; gc++) begin : g_core
+`ifdef TS_TB_NETLIST
+    // A synthesized netlist has no parameters and stands for the core at its
+    // default configuration, so the testbench must be built to match it.
+    if (CoreCfg != OmpTsDefaultCfg) begin : g_cfg_mismatch
+      initial $fatal(1, "the netlist is the core at %0d ports, the testbench has %0d",
+                     OmpTsDefaultCfg.num_ports, NumPorts);
+    end
+
+    omp_tsync u_core (
+`else
     omp_tsync #(
         .CFG(CoreCfg)
     ) u_core (
+`endif
         .clk       (clk[gc]),
         .rst_n     (rst_n[gc]),
         .time_rst_n(time_rst_n[gc]),
