@@ -169,12 +169,16 @@ reset-x: $(SYNTH_NETLIST)
 # runs out of budget. controls: plain takes its place and makes the checker
 # show that clocks run through buffers and clock gates alone and that every
 # clear comes from rst_n or the synchronizer.
+#
+# EQ_RESET lists the reset inputs, each held low for the job's reset cycles.
 EQ_WORK    = $(abspath $(BUILD))/equiv/$(PNR_TOP)
 EQ_NETLIST ?= $(PNR_RESULTS)/6_final.v
 EQ_STAGES  = $(SYN_BUILD)/$(PNR_TOP)/stages
-EQ_MACROS  = $(foreach model,$(shell cat $(MACRO_F)),$(ASAP7)/lib/NLDM/$(basename $(notdir $(model))).lib)
+EQ_RTL_F  ?= $(RTL_F)
+EQ_MACRO_F ?= $(MACRO_F)
+EQ_MACROS  = $(foreach model,$(shell cat $(EQ_MACRO_F)),$(ASAP7)/lib/NLDM/$(basename $(notdir $(model))).lib)
 EQ_CELLS   = $(foreach kind,AO INVBUF OA SEQ SIMPLE,$(wildcard $(ASAP7)/lib/NLDM/asap7sc7p5t_$(kind)_RVT_SS_nldm_*.lib*))
-EQ_RTL     = $(shell cat $(RTL_F))
+EQ_RTL     = $(shell cat $(EQ_RTL_F))
 EQ_CLOCK  ?= clk
 EQ_RESET  ?= rst_n
 EQ_WALL_S ?= 5400
@@ -189,8 +193,9 @@ eq_libs = rm -rf $(1) && mkdir -p $(1)/in/lib && \
 # Fills the template $(2) in the working folder $(1), then adds a line for
 # each key=value of $(3)
 eq_job = cd $(1) && libs=$$(ls in/lib/*.lib | sed "s/.*/'&'/" | paste -s -d, -) && \
+  resets=$$(printf '%s: 0, ' $(EQ_RESET) | sed 's/, $$//') && \
   sed -e "s/@TOP@/$(PNR_TOP)/g" -e "s|@LIBS@|$$libs|" -e "s/@CLOCK@/$(EQ_CLOCK)/" \
-    -e "s/@RESET@/$(EQ_RESET)/" -e "s/@WALL_S@/$(EQ_WALL_S)/" -e "s/@THREADS@/$(EQ_THREADS)/" \
+    -e "s/@RESET@/$$resets/" -e "s/@WALL_S@/$(EQ_WALL_S)/" -e "s/@THREADS@/$(EQ_THREADS)/" \
     $(abspath $(2)) > job.yaml && \
   for key in $(3); do echo "$$key" | sed "s/=/: /" >> job.yaml; done
 
@@ -228,6 +233,8 @@ equiv-rtl:
 # link proved.
 EQ_SYNTH_WORK  = $(abspath $(BUILD))/equiv/$(PNR_TOP)_synth
 EQ_ROUTED_WORK = $(abspath $(BUILD))/equiv/$(PNR_TOP)_routed
+EQ_SYNTH_NETLIST ?= $(SYNTH_NETLIST)
+EQ_ROUTED ?= $(PNR_RESULTS)/6_final.v
 
 equiv:
 	$(MAKE) --no-print-directory equiv-synth
@@ -235,14 +242,14 @@ equiv:
 	cmp $(EQ_SYNTH_WORK)/in/net.v $(EQ_ROUTED_WORK)/in/synth.v
 
 equiv-synth:
-	$(MAKE) --no-print-directory equiv-rtl EQ_NETLIST=$(SYNTH_NETLIST) EQ_WORK=$(EQ_SYNTH_WORK)
+	$(MAKE) --no-print-directory equiv-rtl EQ_NETLIST=$(EQ_SYNTH_NETLIST) EQ_WORK=$(EQ_SYNTH_WORK)
 
 equiv-routed:
-	test -f $(PNR_RESULTS)/6_final.v
-	cmp $(SYNTH_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
+	test -f $(EQ_ROUTED)
+	cmp $(EQ_SYNTH_NETLIST) $(dir $(EQ_ROUTED))1_2_yosys.v
 	$(call eq_libs,$(EQ_ROUTED_WORK))
-	cp $(SYNTH_NETLIST) $(EQ_ROUTED_WORK)/in/synth.v
-	cp $(PNR_RESULTS)/6_final.v $(EQ_ROUTED_WORK)/in/routed.v
+	cp $(EQ_SYNTH_NETLIST) $(EQ_ROUTED_WORK)/in/synth.v
+	cp $(EQ_ROUTED) $(EQ_ROUTED_WORK)/in/routed.v
 	@$(call eq_job,$(EQ_ROUTED_WORK),tools/equiv_routed.yaml,)
 	$(call eq_run,$(EQ_ROUTED_WORK),$(PNR_TOP) routed)
 
@@ -262,5 +269,75 @@ equiv-unit-%: | $(BUILD)
 	$(call synth_run,$*) || echo "$*: synthesis checks failed, see $(SYN_BUILD)/$*/synth.log"
 	$(MAKE) --no-print-directory equiv-rtl PNR_TOP=$* EQ_NETLIST=$(SYN_BUILD)/$*/$*.v \
 	  EQ_CLOCK=clk_i EQ_RESET=rst_ni EQ_KEYS= EQ_THREADS=2 EQ_WALL_S=1500
+
+# Sign-off of the time synchronization core beyond layout, on the netlist
+# that synth-tsync wrote and pnr-tsync read
+TS_NETLIST = $(TS_SYN_BUILD)/$(TS_SYNTH_TOP)/$(TS_SYNTH_TOP).v
+
+$(TS_NETLIST): $(shell cat $(TS_RTL_F)) $(TS_RTL_F) $(TS_SYNTH_SDC) tools/synth.tcl
+	$(MAKE) --no-print-directory synth-tsync
+
+# Equivalence in the port's two links, with both resets held. Each reset
+# reaches its registers through a synchronizer flop, as the port's does, so
+# the first link keeps the port's keys.
+TS_EQ_VARS = PNR_TOP=$(TS_SYNTH_TOP) EQ_RTL_F=$(TS_RTL_F) EQ_MACRO_F=/dev/null \
+  EQ_STAGES=$(TS_SYN_BUILD)/$(TS_SYNTH_TOP)/stages EQ_RESET="rst_n time_rst_n" \
+  EQ_SYNTH_NETLIST=$(TS_NETLIST) EQ_ROUTED=$(TS_PNR_RESULTS)/6_final.v
+
+.PHONY: equiv-tsync equiv-tsync-synth equiv-tsync-routed gls-tsync reset-x-tsync
+equiv-tsync:
+	$(MAKE) --no-print-directory equiv $(TS_EQ_VARS)
+
+equiv-tsync-synth:
+	$(MAKE) --no-print-directory equiv-synth $(TS_EQ_VARS)
+
+equiv-tsync-routed:
+	$(MAKE) --no-print-directory equiv-routed $(TS_EQ_VARS)
+
+# Gate-level test: the netlist stands in for every core of tb_tsync, which
+# is built at the default four ports to match it. The checkers that the
+# testbench binds into the RTL hierarchy are left out.
+TS_GLS_BUILD    = $(BUILD)/gls_tsync
+TS_GLS_TESTS   ?= sync_lock_offsets_below
+TS_GLS_ARGS    ?=
+TS_GLS_TIMEOUT ?= 10800
+TS_GLS_TB_DROP  = dv/formal/%
+TS_GLS_FLAGS    = -nospecify rtl/common/omp_pkg.sv rtl/tsync/omp_ts_pkg.sv $(TS_NETLIST) $(GLS_CELLS) \
+  +define+TS_TB_NETLIST +define+TS_TB_PORTS=4
+
+gls-tsync: $(addprefix gls-tsync-,$(TS_GLS_TESTS))
+
+gls-tsync-%: $(TS_NETLIST)
+	@mkdir -p $(TS_GLS_BUILD)/$*
+	@printf '%s\n' $(filter-out $(TS_GLS_TB_DROP),$(shell cat dv/tsync/tb_files.f)) > $(TS_GLS_BUILD)/$*/tb_files.f
+	@line="$$($(call ts_top_line,$*))"; dir=$(TS_GLS_BUILD)/$*; \
+	test -n "$$line" || { echo "no test $* in dv/tests/tsync"; exit 1; }; \
+	seed=$$(echo "$$line" | awk '{print $$2}'); \
+	plusargs=$$(echo "$$line" | awk '{for (i = 3; i <= NF; i++) printf "%s ", $$i}'); \
+	echo "gate-level $* seed $$seed $(TS_GLS_ARGS) $$plusargs"; \
+	/usr/bin/time -f "%e s, peak %M kB" -o $$dir/usage.txt \
+	  timeout $(TS_GLS_TIMEOUT) $(SIM) $(TS_SIM_FLAGS) $(TS_GLS_FLAGS) -f $$dir/tb_files.f --top tb_tsync \
+	  --seed $$seed +TEST=$* $(TS_GLS_ARGS) $$plusargs > $$dir/sim.log 2>&1; \
+	rc=$$?; \
+	if [ $$rc -eq 0 ] && grep -q "^TEST PASSED" $$dir/sim.log; then \
+	  echo "PASS gate-level $* ($$(tail -n 1 $$dir/usage.txt))"; \
+	else echo "FAIL gate-level $* exit $$rc ($$(tail -n 1 $$dir/usage.txt), $$dir/sim.log)"; \
+	  tail -n 20 $$dir/sim.log; exit 1; fi
+
+# Reset from unknown state with both resets, probes written as for the port
+TS_RESET_X_BUILD = $(TS_GLS_BUILD)/reset_x
+
+reset-x-tsync: $(TS_NETLIST)
+	@mkdir -p $(TS_RESET_X_BUILD)
+	awk -f dv/gls/flop_probes.awk $(TS_NETLIST) > $(TS_RESET_X_BUILD)/reset_x_flops.svh
+	@dir=$(TS_RESET_X_BUILD); \
+	/usr/bin/time -f "%e s, peak %M kB" -o $$dir/usage.txt \
+	  $(SIM) $(SIM_FLAGS) -nospecify rtl/common/omp_pkg.sv rtl/tsync/omp_ts_pkg.sv $(TS_NETLIST) $(GLS_CELLS) \
+	  +incdir+$$dir dv/gls/tb_tsync_reset_x.sv --top tb_tsync_reset_x --seed 1 \
+	  +FLOPS=$$dir/x_flops.txt > $$dir/sim.log 2>&1; \
+	rc=$$?; echo "exit $$rc, $$(tail -n 1 $$dir/usage.txt)"; \
+	grep "flops still unknown" $$dir/sim.log; \
+	if [ $$rc -eq 0 ] && grep -q "^TEST PASSED" $$dir/sim.log; then echo "PASS reset from unknown state"; \
+	else grep -m 10 "Error\|error" $$dir/sim.log; tail -n 5 $$dir/sim.log; exit 1; fi
 
 .DEFAULT_GOAL := $(synth_saved_goal)
