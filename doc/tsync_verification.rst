@@ -529,8 +529,11 @@ constraints in ``syn/omp_tsync.sdc`` (533 MHz). ``make synth-tsync`` takes the
 default configuration of four ports. ``make synth-tsync-eight`` takes the same
 core at eight ports through a wrapper in ``syn/`` that sets ``num_ports`` and
 nothing else, and which is not part of the core's file list. The run time is
-the wall time of two runs of each on the shared machine, which gave the same
-netlist and figures, and it varies with the load.
+the wall time on the shared machine, and it varies with the load. The
+four-port figures are those of the netlist that was laid out and signed off
+below. The eight-port figures are from two runs on the RTL before the
+latest servo, peer delay and register changes, which gave the same netlist and figures,
+and that configuration has not been synthesized again since.
 
 .. list-table::
    :header-rows: 1
@@ -541,26 +544,28 @@ netlist and figures, and it varies with the load.
      - Worst setup slack
      - Run time
    * - Four ports (``make synth-tsync``)
-     - 178,696
-     - 45,179
-     - +138.4 ps
-     - 78 to 105 s
+     - 178,810
+     - 45,662
+     - +101.6 ps
+     - 45 s
    * - Eight ports (``make synth-tsync-eight``)
      - 318,669
      - 80,776
      - +40.2 ps
      - 148 to 176 s
 
-At four ports the worst endpoints are the remainder bits of the divider
-(``u_arith.u_div.rem_q``, +138.4 ps and up). At eight ports they are the top
-bits of the timestamp adders in the taps (``u_stamp.u_add.stamp_o``, +40.2 ps
-at port 4's transmit tap), ahead of the synchronized clock's step candidate
+At four ports the worst endpoints are the seconds of the synchronized
+clock's sum (``u_clock.u_sync.sec_q``, +101.6 ps and up), ahead of the
+remainder bits of the divider (``u_arith.u_div.rem_q``, +117.8 ps). At
+eight ports they are the top bits of the timestamp adders in the taps
+(``u_stamp.u_add.stamp_o``, +40.2 ps at port 4's transmit tap), ahead of
+the synchronized clock's step candidate
 (``u_clock.u_sync.cand_ns_q``, +102.0 ps) and the multiplier's sum
 (``u_arith.u_mul.sum_q``, +107.4 ps). These are figures of synthesis alone,
 with an ideal clock, wire loads estimated from fan-out and the reset trees not
 yet buffered, so layout will take part of the margin. The estimate of the
 layout that synthesis prints (wires, clock tree and port buffers) meets the
-clock by 58 ps at four ports and by 54 ps at eight.
+clock by 30 ps at four ports and by 54 ps at eight.
 
 The rate ratio windows are 1,504 flops a port, 6,016 of the flops at four
 ports and 12,032 at eight. They are counted by their register names
@@ -585,9 +590,10 @@ hold slack are not negative at either corner. There are no macros, so the
 floorplan is a square core started at 45% utilization with pins on all four
 edges.
 
-The figures below are from the one run made. The run time is the wall time of the layout on three threads, with
-the machine shared, and does not include the 50 s of synthesis before it.
-The router's peak memory was 3.0 GB.
+The figures below are from the run whose netlists the sign-off below
+checks. The run time is the wall time of the layout on three threads, with
+the machine shared, and does not include the 45 s of synthesis before it. The router's peak
+memory was 3.1 GB.
 
 .. list-table::
    :header-rows: 1
@@ -595,37 +601,123 @@ The router's peak memory was 3.0 GB.
    * - Figure
      - Four ports (``make pnr-tsync``)
    * - Die
-     - 251.4 um x 251.4 um
+     - 252.1 um x 252.1 um
    * - Utilization
-     - 48.4% of the 61,100 um2 core, fill and decap cells left out
+     - 48.7% of the 61,488 um2 core, fill and decap cells left out
    * - Standard cells
-     - 200,698 (178,696 after synthesis), with 45,179 flops, fill and tap
+     - 203,172 (178,810 after synthesis), with 45,662 flops, fill and tap
        cells left out
    * - Unrouted nets
-     - 0 of 202,717 signal nets
+     - 0 of 205,216 signal nets
    * - Router violations
      - 0
    * - Setup slack, WC and BC
-     - +117.9 ps and +308.2 ps
+     - +76.8 ps and +295.6 ps
    * - Hold slack, WC and BC
-     - +54.5 ps and +21.9 ps
+     - +50.8 ps and +14.2 ps
    * - Run time
-     - 556 s
+     - 606 s
 
-The worst setup path at WC ends at ``ptp_time_o[34]``, whose budget leaves
+The worst setup path at WC ends at ``ptp_time_o[78]``, whose budget leaves
 only 30% of the period for the path from ``u_clock.ptp_time_q`` to the pin.
-The worst path between registers is still the divider's remainder
-(``u_arith.u_div.rem_q[15]``, +173.7 ps), and the worst from an input ends
-in a receive tap's phase register (+196.4 ps). The worst hold path at BC
-ends in a transmit tap's timestamp adder
-(``g_port[2].u_tx_tap.u_stamp.u_add.sec3_q[51]``). The slack figures come
+The worst hold path at BC runs inside the servo's step unit, from
+``u_servo.u_step.g_way[1].ns3_q[6]`` to ``u_servo.u_step.result[116]``.
+The slack figures come
 from the router's own timing engine on its extracted parasitics. No
 separate DRC or LVS deck was run on the layout, and the eight-port
 configuration has not been laid out.
+
+Sign-off
+--------
+
+Three more checks take the layout's netlists, as for the port, and each must
+end with a decided pass.
+
+``make equiv-tsync`` proves the routed netlist equal to the RTL in two links.
+The first (``make equiv-tsync-synth``) proves the synthesized netlist that
+layout read against the RTL from a reset of two cycles with ``rst_n`` and
+``time_rst_n`` both low, with the registers free to be merged or moved and
+the stages of the synthesis run as hints. Each reset reaches its registers
+through a synchronizer flop, which has no partner in the reference, so the
+control rule is off as in the port's job. The checker is instead asked to
+show that every clock runs through buffers and clock gates alone and that
+every clear comes from one reset input or its synchronizer. The reference
+reports an unknown constant in the RTL. It is the default input of 51
+multiplexers that the reference builds for if and case chains, and in the
+one we traced (the servo's sum) no select reaches it. The job therefore
+treats unknown values of the RTL as don't-cares, and the pass line says
+so. The second link (``make equiv-tsync-routed``) proves the routed netlist
+against the synthesized one register by register, since the router keeps
+every register under its name, and the target checks that both links read
+the same synthesized netlist.
+
+``make gls-tsync`` runs one top-level test on the synthesized netlist with
+the kit's cell models and no timing. The netlist stands in for every core of
+``tb_tsync``, which is built at four ports with ``TS_TB_NETLIST`` defined so
+that the core is instantiated without its ``CFG`` override. The checkers that
+the testbench binds into the RTL hierarchy are left out of the file list. We
+run ``sync_lock_offsets_below``, in which a grandmaster and an end station
+measure their link's delay with peer delay exchanges, after which the
+grandmaster sends Sync and Follow_Up every 2^-16 s and the end station's
+servo locks from an offset 1 ns below its step threshold. Every message is
+compared with the reference models, the grandmaster's ``ptp_time_o`` is
+checked in each of its 434,965 cycles, and the end station's lock time is
+measured against its target. On the netlist the end station locked 8 Syncs
+after its first usable one, against a target of 32. The whole test is 0.8 ms
+of simulated time.
+
+``make reset-x-tsync`` starts the netlist with every flop unknown
+(``dv/gls/tb_tsync_reset_x.sv``). Both resets are held for 16 cycles and
+released together, the ports are idle at 10G with their clock enables high,
+and the fabric is ready. For 17,268 cycles after the release, two interval
+ticks and 1,000 cycles more, every cycle is checked for a known
+``apb_rsp_o.pready``, ``apb_rsp_o.pslverr``, ``irq_o``, ``ptp_time_o`` and
+``valid`` of each message stream (with ``first``, ``last`` and ``error``
+while it is high). The flops that are still unknown at the end are listed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Result
+     - Run time
+     - Peak memory
+   * - ``make equiv-tsync``, first link
+     - Equivalent, exit 0
+     - 195 s and 268 s
+     - 5.1 GB
+   * - ``make equiv-tsync``, second link
+     - Equivalent, exit 0
+     - 36 s and 82 s
+     - 0.9 GB
+   * - ``make gls-tsync``
+     - ``sync_lock_offsets_below`` passed, 2,096 checks
+     - 767 s
+     - 1.2 GB
+   * - ``make reset-x-tsync``
+     - Every checked output known in every cycle
+     - 26 s
+     - 1.7 GB
+
+Each link was run twice with the same answer, first through its own target
+(the first link on two threads, the second on one) and then under ``make
+equiv-tsync`` on two threads, which took 236 s in all.
+
+After reset 29,004 of the 45,662 flops are still unknown. They have no
+reset and hold data until it is first written (the rate ratio windows,
+message buffers, timestamps and the like). Only 64 of the 16,398 flops with a
+reset are among them, each port's transmit-tap copy of the sequenceId of
+the Pdelay_Resp slot. The tap copies the whole slot every cycle, and the
+responder's sequenceId has no reset, but it is only read while the slot's
+``valid`` bit is set, and that bit is known.
+
+The run times are wall times on the shared machine. Not run: the direct
+proof of the routed netlist against the RTL (``make equiv-rtl`` with the
+core's settings), a gate-level run with timing, and any gate-level test but
+the one above.
 
 Not yet measured
 ----------------
 
 Line and branch coverage of the core under Verilator is not yet part of
-``make coverage``, so no coverage figure is given for it. No equivalence
-check of the core's synthesized or routed netlist has been run.
+``make coverage``, so no coverage figure is given for it.

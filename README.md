@@ -44,7 +44,9 @@ models, `make mutants-equiv` proves surviving mutants equal to the original,
 `make synth` synthesizes the port, `make pnr` lays it out, and `make gls`,
 `make reset-x` and `make equiv` run the gate-level test, the reset from an
 unknown state and the equivalence check. `make pnr-tsync` lays out the time
-synchronization core, which is still in development, whole at its four ports.
+synchronization core, which is still in development, whole at its four ports,
+and `make equiv-tsync`, `make gls-tsync` and `make reset-x-tsync` check its
+netlists the way the port's are checked.
 The tools behind each step are listed in `tools/README.rst`.
 
 ## Features that work
