@@ -118,14 +118,10 @@ function automatic host_identity_t host_identity_at(input int c, input longint c
   return entry;
 endfunction
 
-function automatic void host_identity_push(input int c, input host_identity_t entry);
-  host_identity[c].push_back(entry);
-endfunction
-
-// CTRL write. The harness checks the class of every first word when it is
-// first offered, so its copy changes in the cycle after the first frame
-// that the new value can carry is offered: a request taken in S + 2 is
-// offered in S + 3 and checked at the edge that ends S + 3.
+// CTRL write. The harness checks the class of every first word at the edge
+// that ends its first offer, so its copy changes between two such checks:
+// a request taken in S + 1 is checked at the edge that ends S + 2 with the
+// old class, one taken in S + 2 at the edge that ends S + 3 with the new.
 task automatic host_ctrl_write(input int c, input logic [31:0] data, output longint setup_cycle,
                                output logic slverr);
   logic [31:0] rdata;
@@ -160,7 +156,7 @@ task automatic host_ctrl_write(input int c, input logic [31:0] data, output long
     entry.from_cycle = setup_cycle + 2;
     entry.domain = data[15:8];
     entry.tc = data[18:16];
-    host_identity_push(c, entry);
+    host_identity[c].push_back(entry);
   end
 endtask
 
@@ -188,7 +184,7 @@ task automatic host_identity_write(input int c, input int p, input int unsigned 
     2: entry.clock_id[63:32] = target.clock_id[63:32];
     default: entry.clock_id[31:0] = target.clock_id[31:0];
   endcase
-  host_identity_push(c, entry);
+  host_identity[c].push_back(entry);
 endtask
 
 // The header that the builder must give a frame taken with an identity.
@@ -381,7 +377,7 @@ task automatic host_identity_test();
   trials = 0;
   waited_answers = 0;
   done = 1'b0;
-  while (!done && trials < 80) begin
+  while (!done && trials < 200) begin
     int p;
     int unsigned lengths[$];
     int unsigned words;
@@ -490,17 +486,17 @@ task automatic host_identity_test();
                next.ptp == null ? 0 : next.ptp.seq_id, host_frame_difference(0, next, target)));
     end
 
-    done = waited_answers >= 3;
-    foreach (kinds[k]) if (held_types[kinds[k]] < 2) done = 1'b0;
+    done = waited_answers >= 5;
+    foreach (kinds[k]) if (held_types[kinds[k]] < 4) done = 1'b0;
   end
 
   foreach (kinds[k]) begin
     $display("%s held %0d times", host_type_name(kinds[k]), held_types[kinds[k]]);
-    tb_check(held_types[kinds[k]] >= 2, $sformatf("%s was held only %0d times in %0d trials",
+    tb_check(held_types[kinds[k]] >= 4, $sformatf("%s was held only %0d times in %0d trials",
                                                  host_type_name(kinds[k]), held_types[kinds[k]], trials));
   end
   $display("%0d responses asked for before the writes and taken after them", waited_answers);
-  tb_check(waited_answers >= 3, $sformatf("only %0d responses waited at the builder across the writes", waited_answers));
+  tb_check(waited_answers >= 5, $sformatf("only %0d responses waited at the builder across the writes", waited_answers));
   host_wait_ticks(1.0);
   for (int c = 0; c < 2; c++) host_check_identities(c);
   $display("identity of %0d frames of core 0 and %0d of core 1 checked against their take", host_identity_checked[0],
