@@ -399,6 +399,74 @@ checks the latched high words of ``SYNC_INC`` and ``RATE``.
 ``err_delay_negative`` that of ``LINK_DELAY``. No test reaches a counter's
 stop at 0xFFFFFFFF.
 
+Host writes during traffic
+--------------------------
+
+Three tests in ``dv/tests/tsync/list_host.txt`` write registers while peer
+delay and Sync run between two cores, with core 0 as the grandmaster. Each
+passes under ``make ts-top`` at its list seed, and each was also run by the
+simulator at four more seeds (11 to 14, 21 to 24 and 31 to 34), which pass as
+well. They have not been run under Verilator, which does not yet build this
+testbench.
+
+``ts_host_frame_identity`` checks that the frame builder takes the identity
+of a message with its request. The testbench holds ``ready`` low on one of
+core 0's streams, so that a frame waits at its first word or up to ten words
+into it. While it waits, the host writes new values to ``MAC_HI``,
+``MAC_LO``, ``CLOCK_ID_HI``, ``CLOCK_ID_LO`` and ``CTRL`` (domain and PTP
+class) in random order, and core 1 follows the new domain. The test keeps a
+history of these registers with the cycle from which the interface chapter
+puts each write in force. Every frame of both cores must carry, in every
+header field and in the class of its first word, the values in force in the
+cycle before its first offer, the cycle in which the builder took its
+request. The expected header is built by ``omp_ts_ref_pkg``. So a held frame
+keeps the old values throughout, and the frame after it carries the new
+ones. In a third of the trials a Pdelay_Req from a foreign clock reaches the
+held port, so that its answer is asked for before the writes and taken after
+them, and it must carry the new values. The test runs until each of Sync,
+Follow_Up, Pdelay_Req, Pdelay_Resp and Pdelay_Resp_Follow_Up has been held
+four times and five such answers have been seen. The frames are checked as
+the port model takes them from the stream, and the port adds only padding
+and the FCS on the wire. A run of the list seed with the check moved to 3000
+cycles after the offer failed with wrong MACs, domains, clock identities and
+classes, so the check does see a wrong identity.
+
+``ts_host_egress_lowered`` checks the rule for a time-out that is lowered
+below the ticks already counted. ``EGRESS_TIMEOUT`` starts at 14 ticks. A
+grandmaster Sync or a Pdelay_Resp is dropped by the port model or held on its
+stalled stream, and after 3 to 10 ticks the host lowers ``EGRESS_TIMEOUT``
+below that count or to the count itself. ``SYNC_EGRESS_TIMEOUT`` or
+``PD_EGRESS_TIMEOUT`` must read unchanged 200 cycles before the next tick and
+one higher 100 cycles after it. The abandoned message gets no Follow_Up or
+Pdelay_Resp_Follow_Up, a held one counts ``TX_UNMATCHED`` once when it
+reaches the wire, and the next Sync or response is followed up. The tick is
+found from the grandmaster's Sync offers, which come three cycles after it.
+Each of the four cases (Sync or response, dropped or held) runs twice, once
+with each kind of lowered value. During the response cases the ports are
+Passive, so that no Sync waits behind a held response.
+
+``ts_host_reg_sweep`` runs a sweep on both cores at once, in four rounds of
+random order with random gaps, while core 1 is locked to core 0 at 2^-14 s.
+Every writable register takes a legal value and is read back, then takes
+each value that its rule refuses and must answer PSLVERR and read back
+unchanged, and then gets its old value back. Addresses that decode to
+nothing are tried between registers. Some legal values are kept within
+limits so that the traffic goes on: intervals no longer than the present
+ones, the port's role and speed kept, latencies within 1 ns of the PCS's,
+``PD_DELAY_THRESH`` of 5 us or more, and ``RATE_BOUND`` and ``SYNC_TIMEOUT``
+no lower than at reset. ``LOCAL_INC`` is loaded again with the increment in
+force, after a staged fraction has been read back as not yet in force. On
+core 0 ``TIME_CMD`` steps by a staged time of zero, which must move
+``STEP_COUNT`` by exactly one, and every refused command must move it by
+none (host steps are counted as ``STEP_COUNT`` less ``SERVO_STEPS``).
+``TRIM`` takes a value within ``RATE_BOUND`` on core 0 and refuses every
+value on core 1, which is no grandmaster. Core 1's Master port refuses the
+Slave role beside its Slave port. After
+the sweep every port must be asCapable, core 1 must lock again, and no port
+may have counted ``RX_FCS_ERR``, ``RX_SHORT`` or ``RX_UNKNOWN``. Counters
+and ``IRQ_STATUS`` are left to the register tests, because traffic moves
+them.
+
 Proofs
 ------
 
