@@ -406,8 +406,9 @@ Three tests in ``dv/tests/tsync/list_host.txt`` write registers while peer
 delay and Sync run between two cores, with core 0 as the grandmaster. Each
 passes under ``make ts-top`` at its list seed, and each was also run by the
 simulator at four more seeds (11 to 14, 21 to 24 and 31 to 34), which pass as
-well. They have not been run under Verilator, which does not yet build this
-testbench.
+well. With them ``make -j2 ts-top`` passed all 89 tests in 21 minutes on the
+shared machine. They have not been run under Verilator, which does not yet
+build this testbench.
 
 ``ts_host_frame_identity`` checks that the frame builder takes the identity
 of a message with its request. The testbench holds ``ready`` low on one of
