@@ -430,6 +430,23 @@ def in_rtl(name):
     return name.startswith("rtl/") and not name.startswith("rtl/macros/")
 
 
+# Verilator 5.052 counts no hit for a branch whose statement is a return: the
+# return leaves the function before the counter (a function with "if (s) return
+# a;" reads 0 hits for that arm however often it is taken). Such points are
+# left out of both blocks' figures and counted apart, since no run can show them.
+RETURN_ARM = re.compile(r"^[^;]*?\breturn\b")
+_sources = {}
+
+
+def returns_at(name, line):
+    """Whether the statement that starts at a point's line is a return."""
+    if name not in _sources:
+        text = (ROOT / name).read_text(errors="replace")
+        _sources[name] = [re.sub(r"//.*", "", row) for row in text.splitlines()]
+    rows = _sources[name]
+    return bool(RETURN_ARM.match(" ".join(rows[line - 1:line + 2])))
+
+
 def tally(points, exclusions, keep=in_rtl):
     """Per file: line counts, branch arms and user cover points, with exclusions applied."""
     files = {}
@@ -447,8 +464,11 @@ def tally(points, exclusions, keep=in_rtl):
         page = keys.get("page", "")
         if not keep(name):
             continue
-        entry = files.setdefault(name, dict(lines={}, branches={}, excluded=0))
+        entry = files.setdefault(name, dict(lines={}, branches={}, excluded=0, returns=0))
         if page.startswith("v_line") or page.startswith("v_branch"):
+            if returns_at(name, int(keys["l"])):
+                entry["returns"] += 1
+                continue
             for line in span(keys):
                 if excluded(name, line, "line"):
                     entry["excluded"] += 1
@@ -552,6 +572,9 @@ def summarize(files, build, rtl_files, suffix=""):
         text.append(line_of(folder + "/", *totals))
     total = [sum(row[index] for row in rows) for index in range(1, 6)]
     text.append(line_of("total", *total))
+    returns = sum(entry.get("returns", 0) for entry in files.values())
+    if returns:
+        text.append(f"{returns} points whose statement is a return left out, which Verilator does not count")
     missing = []
     for name in sorted(set(rtl_files) - set(files)):
         if has_code(name):
