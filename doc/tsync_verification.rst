@@ -67,8 +67,13 @@ with the model's.
 
 The test lists are ``dv/tests/tsync/list_*.txt`` (``make ts-top``) and
 ``dv/tests/tsync_ports/list_ports.txt`` (``make ts-ports``), both under
-``make test``. A test that fails and cannot be fixed at once keeps its place
-with a ``KNOWN`` mark and a reason, and the README lists it.
+``make test``. Three loaded Sync chains, at 2.5 and 10 Gb/s and at 1 Gb/s
+with the oscillators at the edges of their 100 ppm, are listed in
+``dv/tests/tsync/long_sync.txt`` and run outside CI by ``make ts-long``,
+because together they take longer than the rest of the core's suite, and
+they are not run under Verilator. A test that fails and cannot be fixed at
+once keeps its place with a ``KNOWN`` mark and a reason, and the README lists
+it.
 
 Sync path
 ---------
@@ -93,8 +98,9 @@ offer on the message stream, and a Follow_Up from the later of its Sync's
 egress stamp and the Slave Follow_Up's record to its offer. Each test prints
 these as ``MEASURE`` lines against their targets and fails above them.
 
-The worst figures of all the Sync tests, from ``make test``, are below.
-Every target is met.
+The worst figures of all the Sync tests are below, from ``make test`` and,
+for the three loaded chains of the long list, from ``make ts-long``. Every
+target is met.
 
 .. list-table::
    :header-rows: 1
@@ -119,11 +125,13 @@ Every target is met.
      - 0.1 ns
      - 0.0020 ns (1 Gb/s), 0.0013 ns (2.5 Gb/s), 0.0009 ns (10 Gb/s)
      - ``sync_chain_loaded_1g_ppm``, ``sync_chain_loaded_2g5``,
-       ``sync_chain_loaded_10g``
+       ``sync_chain_loaded_10g`` (``make ts-long``), and 0.0015 ns in
+       ``sync_chain_loaded_1g`` (``make test``)
    * - Lock from the first usable Sync
      - 32 intervals
      - 8
-     - ``sync_chain_loaded_1g_ppm``
+     - ``sync_chain_loaded_1g_ppm`` (``make ts-long``), 7 in
+       ``sync_chain_loaded_1g``
    * - Lock from 1 ns below the step threshold
      - 32 intervals
      - 8

@@ -11,7 +11,7 @@ TS_TIMEOUT   ?= 5400
 ts_top_line = sed -e 's/\#.*//' $(TS_TOP_LISTS) | awk '$$1 == "$(1)"'
 ts_top_known = grep -h -E "^[[:space:]]*$(1)[[:space:]].*\#[[:space:]]*KNOWN:" $(TS_TOP_LISTS) | sed -e 's/.*KNOWN:[[:space:]]*//' | head -n 1
 
-.PHONY: ts-top ts-top-list
+.PHONY: ts-top ts-top-list ts-long
 ts-top: $(addprefix ts-run-,$(TS_TOP_TESTS))
 	@passed=0; failed=0; \
 	for name in $(TS_TOP_TESTS); do \
@@ -26,6 +26,11 @@ ts-top: $(addprefix ts-run-,$(TS_TOP_TESTS))
 
 ts-top-list:
 	@echo $(TS_TOP_TESTS)
+
+# The loaded Sync chains at 2.5 and 10 Gb/s and with the oscillators at the
+# +-100 ppm edges, outside CI for their run time
+ts-long:
+	$(MAKE) ts-top TS_TOP_LISTS=dv/tests/tsync/long_sync.txt
 
 # One test. The result file is written whatever happens, so that a failure
 # never stops the other tests. A run cut by the time limit fails.
