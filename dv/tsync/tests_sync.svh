@@ -1144,6 +1144,13 @@ function automatic void sy_timeouts(input int c, input longint cycle);
   if (sy_pd[c][s].as_capable != sy_slave_valid[c]) begin
     sy_slave_valid[c] = sy_pd[c][s].as_capable;
     if (sy_slave_valid[c]) sy_slave_since[c] = cycle;
+
+    // Losing asCapable is a role change of the Slave port: its waiting Sync
+    // goes, and the holdover without a Slave port ends the lock
+    if (!sy_slave_valid[c]) begin
+      sy_waiting[c] = null;
+      sy_servo[c].set_locked(1'b0);
+    end
   end
   if (!sy_slave_valid[c]) return;
   if (sy_waiting[c] != null && !sy_waiting[c].paired &&
@@ -1302,6 +1309,9 @@ function automatic int sy_expected_holdover(input int c, input longint cycle);
   if (sy_first_pair[c] == NeverCycle || sy_last_pair[c] + SyJobCycles > cycle) begin
     return (sy_first_pair[c] == NeverCycle) ? 1 : 2;
   end
+
+  // Holdover after the port became Slave again lasts until a result
+  if (sy_slave_since[c] > sy_last_pair[c]) return 1;
   from = sy_last_pair[c];
   if (cycle < from + longint'(sy_servo_setup.sync_timeout - 1) * sy_interval_cycles) return 0;
   if (cycle > from + longint'(sy_servo_setup.sync_timeout + 1) * sy_interval_cycles + SyJobCycles) return 1;
