@@ -3,6 +3,7 @@ task automatic run_random_test(input string name, output bit found);
   found = 1'b1;
   if (test_name_is(name, "rand_sync")) rn_sync_test(name);
   else if (test_name_is(name, "rand_roles")) rn_roles_test();
+  else if (test_name_is(name, "rand_resets")) rn_resets_test();
   else found = 1'b0;
 endtask
 
@@ -144,7 +145,6 @@ endfunction
 function automatic rn_event_t rn_heavy_event(input int unsigned at);
   rn_event_t event_info;
   event_info.kind = rn_kind_e'($urandom_range(int'(RnOutage), int'(RnGmTrim)));
-  if (event_info.kind == RnSecondResponder && rn_passive_link < 0) event_info.kind = RnOutage;
   event_info.at = at;
   event_info.link = rn_path_links[$urandom_range(0, rn_path_links.size() - 1)];
   event_info.dir = $urandom_range(0, 1);
@@ -162,12 +162,13 @@ function automatic rn_event_t rn_heavy_event(input int unsigned at);
         event_info.length = $urandom_range(sy_servo_setup.sync_timeout + 2, sy_servo_setup.sync_timeout + 4);
       end
     end
-    // The Sync model does not follow a Slave port that loses asCapable and
-    // gains it back, so the second responder answers the Passive port
+    // A Master port that loses asCapable stops the Syncs below it, which
+    // must stay clear of the Sync receipt time-out
     RnSecondResponder: begin
-      event_info.link = rn_passive_link;
-      event_info.dir = 1;
+      int unsigned gap;
       event_info.length = $urandom_range(1, 3);
+      gap = (event_info.length << (16 + sy_pd_log - sy_log)) >> 16;
+      if (sy_servo_setup.sync_timeout < gap + 5) sy_servo_setup.sync_timeout = gap + 5;
     end
     RnGmStep: begin
       if ($urandom_range(0, 1) == 0) begin
@@ -661,7 +662,7 @@ task automatic rn_roles_test();
   end
 
   // Schedule
-  count = $urandom_range(6, 10);
+  count = $urandom_range(8, 14);
   for (int i = 0; i < count; i++) begin
     rn_change_t change;
     int pick;
@@ -800,4 +801,169 @@ task automatic rn_roles_test();
   measure("rand_roles_stamp_rx_error", total.rx_worst_ns, "ns", 0.01);
   measure("rand_roles_stamp_tx_error", total.tx_worst_ns, "ns", 0.01);
   if (err_truth_samples != 0) measure("rand_roles_delay_error", err_delay_error_max, "ns", ErrDelayTarget);
+endtask
+
+// Resets on rst_n, time_rst_n or both at random moments, under peer delay
+// traffic with background frames and backpressure. Without a grandmaster
+// the synchronized clock is the local one, which the harness checks every
+// cycle through every reset.
+
+typedef struct {
+  int core;
+  bit core_reset;
+  bit time_reset;
+  int unsigned hold;
+  bit cut;
+  int unsigned wait_intervals;
+} rn_reset_t;
+
+task automatic rn_reconfigure(input int c, input int log_interval);
+  configure_core(c);
+  for (int p = 0; p < NumPorts; p++) configure_port(c, p, RoleMaster, log_interval);
+endtask
+
+task automatic rn_resets_test();
+  rn_reset_t resets[$];
+  int log_interval;
+  longint interval_fs;
+  int unsigned count;
+  longint core_release[NumCores];
+
+  core_release = '{default: 0};
+  num_cores = $urandom_range(2, 3);
+  for (int c = 0; c < NumCores; c++) core_ppm[c] = real'(int'($urandom_range(0, 200_000)) - 100_000) / 1000.0;
+  log_interval = -16 + int'($urandom_range(0, 2));
+  for (int p = 0; p < NumPorts; p++) begin
+    omp_speed_e speed;
+    speed = omp_speed_e'($urandom_range(0, 2));
+    for (int c = 0; c < NumCores; c++) begin
+      port_speed[c][p] = speed;
+      msg_backpressure_pct[c][p] = $urandom_range(0, 30);
+      bg_load_pct[c][p] = (rn_loaded_log(speed) <= log_interval) ? $urandom_range(0, 30) : 0;
+    end
+  end
+
+  // Ring ports 0 and 1 with three cores all run at the speed of port 0
+  if (num_cores == 3) begin
+    for (int c = 0; c < NumCores; c++) begin
+      port_speed[c][1] = port_speed[c][0];
+      bg_load_pct[c][1] = bg_load_pct[c][0];
+    end
+  end
+  count = $urandom_range(3, 5);
+  for (int i = 0; i < count; i++) begin
+    rn_reset_t reset;
+    int kind;
+    kind = $urandom_range(0, 2);
+    reset.core = $urandom_range(0, num_cores - 1);
+    reset.core_reset = kind != 1;
+    reset.time_reset = kind != 0;
+    reset.hold = $urandom_range(3, 80);
+    reset.cut = $urandom_range(0, 1);
+    reset.wait_intervals = $urandom_range(0, 3);
+    resets.push_back(reset);
+  end
+
+  $display("random: %0d cores, Pdelay_Req interval 2^%0d s", num_cores, log_interval);
+  for (int c = 0; c < num_cores; c++) $display("random: core %0d at %0.3f ppm", c, core_ppm[c]);
+  for (int c = 0; c < num_cores; c++) begin
+    for (int p = 0; p < NumPorts; p++) begin
+      $display("random: core %0d port %0d %s, background %0d%%, backpressure %0d%%", c, p,
+               speed_name(port_speed[c][p]), bg_load_pct[c][p], msg_backpressure_pct[c][p]);
+    end
+  end
+  foreach (resets[i]) begin
+    $display("random: reset %0d: core %0d, %s for %0d cycles%s, then %0d intervals", i, resets[i].core,
+             resets[i].core_reset ? (resets[i].time_reset ? "rst_n and time_rst_n" : "rst_n") : "time_rst_n",
+             resets[i].hold, (resets[i].cut && resets[i].core_reset) ? " while a message frame is half taken" : "",
+             resets[i].wait_intervals);
+  end
+
+  harness_default_links();
+  harness_start();
+  configure_all(log_interval);
+  interval_fs = pdelay_interval_fs(log_interval);
+  wait_us(4.0 * real'(interval_fs) / 1.0e9);
+
+  foreach (resets[i]) begin
+    rn_reset_t reset;
+    int c;
+    int cut_port;
+    longint reset_fs;
+    longint release_cycle;
+    longint resume_fs;
+    logic [31:0] rdata;
+    logic slverr;
+    reset = resets[i];
+    c = reset.core;
+    wait_us(real'(reset.wait_intervals) * real'(interval_fs) / 1.0e9);
+    cut_port = -1;
+    if (reset.cut && reset.core_reset) wait_frame_in_progress(c, now_fs() + 2 * interval_fs, cut_port);
+    assert_reset(c, reset.core_reset, reset.time_reset);
+    reset_fs = now_fs();
+    $display("random: %0.3f ns: reset %0d of core %0d in cycle %0d%s", $realtime, i, c, edge_count[c],
+             (cut_port >= 0) ? $sformatf(", cutting a frame of port %0d", cut_port) : "");
+
+    // Only the clock registers refuse while the clock unit alone is in reset
+    if (reset.time_reset && !reset.core_reset) begin
+      apb_read(c, RegStepCount, rdata, slverr);
+      tb_check(slverr === 1'b1, $sformatf("core %0d: STEP_COUNT read in the clock unit's reset gave no PSLVERR", c));
+      reg_expect(c, RegPdDelayThresh, 32'd100000, "PD_DELAY_THRESH in the clock unit's reset");
+    end
+    wait_cycles(c, reset.hold);
+    release_reset(c, reset.core_reset, reset.time_reset, release_cycle);
+    if (reset.core_reset) core_release[c] = release_cycle + 2;
+    if (reset.core_reset) begin
+      first_access_after_core_reset(c, release_cycle, RegClockIdLo);
+      reg_expect(c, RegCtrl, CtrlReset, "CTRL after rst_n");
+      reg_expect(c, RegPdCtrl, 32'h430 + 32'(CoreCfg.window_depth), "PD_CTRL after rst_n");
+      for (int p = 0; p < NumPorts; p++) begin
+        reg_expect(c, port_addr(p, PortCtrl), PortCtrlReset, $sformatf("port %0d PORT_CTRL after rst_n", p));
+        reg_expect(c, port_addr(p, PortPdStatus), 32'd0, $sformatf("port %0d PD_STATUS after rst_n", p));
+      end
+    end
+    capture_now(c);
+    if (reset.core_reset) rn_reconfigure(c, log_interval);
+    resume_fs = now_fs();
+    wait_us(6.0 * real'(interval_fs) / 1.0e9);
+
+    // Every port of the core runs again, from the first sequenceId after
+    // rst_n and from the next one after time_rst_n alone
+    for (int p = 0; p < NumPorts; p++) begin
+      logic [15:0] ids[$];
+      logic [31:0] status;
+      request_sequence(c, p, core_release[c], ids);
+      tb_check(ids.size() >= 3, $sformatf("core %0d port %0d: %0d Pdelay_Req after reset %0d", c, p,
+                                          ids.size(), i));
+      foreach (ids[k]) begin
+        if (reset.core_reset) begin
+          tb_check(ids[k] == 16'(PdelaySeqStart + k), $sformatf(
+                   "core %0d port %0d: Pdelay_Req %0d after rst_n has sequenceId %0d, expected %0d", c, p, k,
+                   ids[k], 16'(PdelaySeqStart + k)));
+        end else if (k != 0) begin
+          tb_check(ids[k] == 16'(ids[k-1] + 1), $sformatf(
+                   "core %0d port %0d: Pdelay_Req sequenceId %0d follows %0d", c, p, ids[k], ids[k-1]));
+        end
+      end
+      tb_check(own_follow_ups(c, p, resume_fs) >= 2, $sformatf(
+               "core %0d port %0d: %0d follow-ups to its own requests after reset %0d", c, p,
+               own_follow_ups(c, p, resume_fs), i));
+      reg_read(c, port_addr(p, PortPdStatus), status);
+      tb_check(status[0] && status[2], $sformatf(
+               "core %0d port %0d: PD_STATUS 0x%08h after reset %0d, expected asCapable and a delay", c, p,
+               status, i));
+    end
+    if (cut_port >= 0) begin
+      tb_check(msg_cut_frames[c][cut_port] != 0, $sformatf("core %0d port %0d: no frame cut by reset %0d", c,
+                                                           cut_port, i));
+    end
+    audit_all(resume_fs + 1_000_000_000, now_fs(), $sformatf("after reset %0d", i));
+  end
+
+  for (int c = 0; c < num_cores; c++) begin
+    tb_check(ptp_checks[c] != 0 && ptp_errors[c] == 0, $sformatf("ptp_time_o of core %0d", c));
+    for (int p = 0; p < NumPorts; p++) begin
+      tb_check(msg_protocol_errors[c][p] == 0, $sformatf("core %0d port %0d: message stream errors", c, p));
+    end
+  end
 endtask
