@@ -129,6 +129,7 @@ longint sy_applied[NumCores];
 // Master ports
 logic [15:0] sy_next_seq[NumCores][NumPorts];
 longint sy_last_gm_offer[NumCores][NumPorts];
+int unsigned sy_gm_capable_changes[NumCores][NumPorts];
 sy_slave_t sy_due_source[NumCores][NumPorts][$];
 longint sy_due_cycle[NumCores][NumPorts][$];
 bit sy_due_optional[NumCores][NumPorts][$];
@@ -152,6 +153,7 @@ bit sy_timeout_possible[NumCores];
 bit sy_unlock_seen[NumCores];
 longint sy_slave_since[NumCores];
 longint sy_step_decisions[NumCores][$];
+longint sy_unlock_due[NumCores];
 int unsigned sy_cnt_low[NumCores][NumPorts][SyNumCounters];
 int unsigned sy_cnt_high[NumCores][NumPorts][SyNumCounters];
 logic [31:0] sy_counters_seen[NumCores][NumPorts][SyNumCounters];
@@ -252,6 +254,7 @@ function automatic void sy_reset_state();
     sy_timeout_possible[c] = 1'b0;
     sy_unlock_seen[c] = 1'b0;
     sy_slave_since[c] = -NeverCycle;
+    sy_unlock_due[c] = NeverCycle;
     sy_probe_next[c] = 0;
     sy_probe_count[c] = 0;
     sy_first_usable[c] = NeverCycle;
@@ -276,6 +279,7 @@ function automatic void sy_reset_state();
       sy_link_of[c][p] = -1;
       sy_next_seq[c][p] = SyncSeqStart;
       sy_last_gm_offer[c][p] = -1;
+      sy_gm_capable_changes[c][p] = 0;
       sy_slot_open[c][p] = 1'b0;
       sy_msg_next[c][p] = 0;
       sy_tx_next[c][p] = 0;
@@ -869,6 +873,9 @@ function automatic void sy_master_sync_offered(input int c, input int p, input t
                       c, p, frame.offer_cycle));
   end
   if (sy_gm[c]) begin
+    // A port that lost asCapable in between sent no Syncs for a while
+    if (sy_gm_capable_changes[c][p] != sy_pd[c][p].as_capable_changes) sy_last_gm_offer[c][p] = -1;
+    sy_gm_capable_changes[c][p] = sy_pd[c][p].as_capable_changes;
     if (sy_last_gm_offer[c][p] >= 0) begin
       longint spacing;
       spacing = frame.offer_cycle - sy_last_gm_offer[c][p] - sy_interval_cycles;
@@ -1146,10 +1153,11 @@ function automatic void sy_timeouts(input int c, input longint cycle);
     if (sy_slave_valid[c]) sy_slave_since[c] = cycle;
 
     // Losing asCapable is a role change of the Slave port: its waiting Sync
-    // goes, and the holdover without a Slave port ends the lock
+    // goes, and the holdover without a Slave port ends the lock once the
+    // results of earlier Follow_Ups are taken
     if (!sy_slave_valid[c]) begin
       sy_waiting[c] = null;
-      sy_servo[c].set_locked(1'b0);
+      sy_unlock_due[c] = cycle;
     end
   end
   if (!sy_slave_valid[c]) return;
@@ -1339,6 +1347,11 @@ endfunction
 // chosen by the registers when the probe right after it is given.
 // A probe shows OFFSET of the last result used (owner) and RATE_RATIO of
 // the last result, used or stale (last).
+function automatic void sy_apply_unlock(input int c);
+  sy_servo[c].set_locked(1'b0);
+  sy_unlock_due[c] = NeverCycle;
+endfunction
+
 function automatic void sy_take_result(input int c, input sy_slave_t record, input sy_probe_t probe,
                                        input bit owner, input bit last, input string where);
   sy_servo_t servo;
@@ -1346,6 +1359,7 @@ function automatic void sy_take_result(input int c, input sy_slave_t record, inp
   int stale;
   sy_wide_t offset;
   servo = sy_servo[c];
+  if (record.follow_up_cycle >= sy_unlock_due[c]) sy_apply_unlock(c);
   stale = sy_stale_state(c, record);
   if (stale == 2) begin
     sy_unclear++;
@@ -1605,6 +1619,7 @@ function automatic void sy_resolve_probe(input int c, input sy_probe_t probe);
              c, probe.first_cycle, probe.last_cycle, probe.offset, probe.rate_ratio, probe.rate, probe.status,
              probe.servo_steps, probe.servo_stale);
   end
+  if (probe.first_cycle >= sy_unlock_due[c]) sy_apply_unlock(c);
   sy_check_servo_probe(c, probe, where);
   sy_time_sample(c, probe);
 endfunction
