@@ -37,7 +37,6 @@ string rn_topology;
 int unsigned rn_window;
 int rn_path_links[$];
 int rn_all_links[$];
-int rn_passive_link;
 longint rn_asym_fs;
 rn_event_t rn_heavy[$];
 rn_event_t rn_light[$][$];
@@ -114,7 +113,6 @@ function automatic void rn_link(input int c_a, input int p_a, input int c_b, inp
   sy_dir_to[c_b][p_b] = 0;
   rn_all_links.push_back(l);
   if (on_path) rn_path_links.push_back(l);
-  if (role_b == RolePassive) rn_passive_link = l;
   if (c_a == 0 && on_path) rn_asym_fs = delay_ab - delay_ba;
   $display("random: link %0d core %0d port %0d (Master) to core %0d port %0d (%s), %s, %0d fs there, %0d fs back",
            l, c_a, p_a, c_b, p_b, role_b.name(), speed_name(speed), delay_ab, delay_ba);
@@ -210,7 +208,6 @@ task automatic rn_choose();
   sy_reset_state();
   rn_path_links.delete();
   rn_all_links.delete();
-  rn_passive_link = -1;
   rn_heavy.delete();
   rn_light.delete();
   rn_asym_fs = 0;
@@ -746,11 +743,17 @@ task automatic rn_roles_test();
         err_checkpoint(0, side_port[0]);
         err_checkpoint(1, side_port[1]);
       end
+      // A fault waits for its frame, so with an end Disabled it would hit
+      // the first exchange after a later change, which must then complete
       RnPdFault: begin
-        $display("random: %0.3f ns: link %0d dir %0d %s the next %s", $realtime, change.link, change.dir,
-                 change.corrupt ? "corrupts" : "drops", rn_type_name(change.msg_type));
-        if (change.corrupt) links[change.link].corrupt_next(change.dir, change.msg_type);
-        else links[change.link].drop_next(change.dir, change.msg_type);
+        bit idle;
+        idle = rn_role[links[change.link].core[0]][links[change.link].port[0]] == RoleDisabled ||
+            rn_role[links[change.link].core[1]][links[change.link].port[1]] == RoleDisabled;
+        $display("random: %0.3f ns: link %0d dir %0d %s the next %s%s", $realtime, change.link, change.dir,
+                 change.corrupt ? "corrupts" : "drops", rn_type_name(change.msg_type),
+                 idle ? ", left out because an end is Disabled" : "");
+        if (!idle && change.corrupt) links[change.link].corrupt_next(change.dir, change.msg_type);
+        else if (!idle) links[change.link].drop_next(change.dir, change.msg_type);
       end
       default: begin
         int c;
