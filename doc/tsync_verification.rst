@@ -399,6 +399,190 @@ checks the latched high words of ``SYNC_INC`` and ``RATE``.
 ``err_delay_negative`` that of ``LINK_DELAY``. No test reaches a counter's
 stop at 0xFFFFFFFF.
 
+Random tests
+------------
+
+The random tests (``dv/tests/tsync/list_random.txt``) run on fixed seeds. The
+seed chooses the set-up and a schedule of disturbances, and the test prints
+every choice as a ``random:`` line before the clocks start, so a failing seed
+can be read back and written as a directed case. Each test checks with the
+same models and monitors as the directed tests, and a seed that was not in the
+list runs with ``+TEST=rand_sync`` (or ``rand_roles``, ``rand_resets``) and
+the simulator's seed.
+
+``rand_sync`` runs the Sync path. The seed picks one of three set-ups: the
+chain of the Sync tests, the same chain closed into a ring by a link from the
+grandmaster to a Passive port of the end station, or a grandmaster and an end
+station joined on two links, the second one Passive. Each link runs at 1, 2.5
+or 10 Gb/s with a delay of 50 ns to 1 us. The grandmaster's link and the
+Passive link get up to 200 ns of asymmetry in either direction. The other
+cores then run half the grandmaster link's asymmetry behind the grandmaster,
+and the time error is measured against that. Every oscillator lies within
+100 ppm of nominal. The seed also picks the sync interval (2^-16 s, or 2^-15 s
+with two cores), the Pdelay_Req interval (2^-16 to 2^-14 s), ``WINDOW`` (2 to
+8), ``ALLOWED_LOST`` (1 to 4) and ``SYNC_TIMEOUT`` (3 to 6). Background
+traffic of 20 to 100% is only placed where the specification's shortest
+interval under load allows it (10 Gb/s, and 2.5 Gb/s at 2^-15 s and longer).
+Backpressure of 5 to 30% is placed on half the message streams.
+
+Disturbances are light or heavy. A light one drops or corrupts the next frame
+of one message type in one direction of a link. Light disturbances are spaced
+at least four sync intervals and two Pdelay_Req intervals apart, so none of
+them can end in a Sync receipt time-out or a loss of asCapable, and the time
+error stays under check through them. A heavy one is one of these:
+
+* a link outage, clearly shorter or clearly longer than the Sync receipt
+  time-out, with ``ALLOWED_LOST`` raised so that the Slave ports stay
+  asCapable;
+* a second responder that answers one to three exchanges of one port of the
+  Sync path ahead of the real responder, which takes asCapable from that port
+  (``SYNC_TIMEOUT`` is raised above the gap it leaves, because within one
+  interval of the time-out the model cannot tell whether it ran out);
+* a grandmaster step, either below ``STEP_THRESH`` (slewed) or from twice the
+  threshold up to 0.9 s (stepped);
+* a grandmaster ``TRIM`` of 5 to 100 ppm either way.
+
+The chain settles for 76 sync intervals, then one heavy disturbance is
+applied (two with two cores at 2^-16 s). The test waits for every core to
+lock again, and checks the time error target from 64 sync intervals after
+that relock for another 8, with light disturbances going on. The relock is
+measured as in the Sync tests. A host process on every core reads
+configuration and status registers at random moments against the values
+written, repeats writes of values in force, writes a read-only register, and
+makes writes that must be refused (``SYNC_CTRL`` out of range, ``WINDOW`` of
+1, ``RATE_BOUND`` above 1000 ppm, ``TRIM`` outside grandmaster mode) and
+accesses that must answer PSLVERR (an unused global address and the page of
+a port beyond ``num_ports``).
+
+``rand_roles`` joins two cores on two links and runs peer delay alone. The
+seed picks the Pdelay_Req interval, the speeds, delays and oscillators, the
+backpressure and eight to fourteen changes: a role change of one port (a
+second Slave port must be refused), a speed change of a link at both ends, a
+dropped or corrupted peer delay message, or a second responder. Every port is
+compared with ``omp_ts_ref_pkg`` after each change. At the end every port is
+made Master again and must be asCapable with valid results within four
+intervals, and every responder stamp of the run is held to 0.01 ns of the
+true local time.
+
+``rand_resets`` runs peer delay on two or three cores with up to 30% of
+background traffic and of backpressure, and applies three to five resets, each on
+``rst_n``, ``time_rst_n`` or both, to a random core for 3 to 80 cycles,
+some of them while a message frame is half taken. After each reset it
+checks the first APB access, the reset values, the cut frame, the
+sequenceIds, the return of asCapable on every port of the reset core and
+the stamps, and
+``ptp_time_o`` of every core is checked against the clock model in every
+cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Seed
+     - Set-up and heavy disturbances
+     - Time error (target 0.1 ns)
+     - Relock in Syncs (target 32)
+     - Wall time
+   * - ``rand_sync_a``
+     - 6101
+     - Ring at 2.5, 2.5 and 10 Gb/s, Syncs and Pdelay_Req every 2^-16 s,
+       182 ns of asymmetry on the grandmaster's link, a grandmaster step
+       forward by 0.66 s
+     - 0.0042 ns
+     - 1
+     - 23.1 s
+   * - ``rand_sync_b``
+     - 6102
+     - Ring at 1, 10 and 2.5 Gb/s with traffic on the 10 Gb/s link, an
+       outage of the bridge's Master link for 5 intervals
+     - 0.0017 ns
+     - 0
+     - 22.4 s
+   * - ``rand_sync_c``
+     - 6103
+     - Pair at 1 and 2.5 Gb/s, a grandmaster trim of -50 ppm, then an
+       outage of 10 intervals that runs out the Sync receipt time-out
+     - 0.0043 ns
+     - 0
+     - 21.7 s
+   * - ``rand_sync_d``
+     - 6104
+     - Pair at 10 and 1 Gb/s, Syncs every 2^-15 s, traffic on the
+       grandmaster's link, a grandmaster trim of -71 ppm
+     - 0.0058 ns
+     - 0
+     - 32.4 s
+   * - ``rand_sync_e``
+     - 6105
+     - Chain at 10 and 1 Gb/s, 98% and 79% traffic on the grandmaster's
+       link, a second responder to three exchanges of the bridge's Slave
+       port
+     - 0.0006 ns
+     - 0
+     - 21.1 s
+   * - ``rand_roles_a``
+     - 6201
+     - Pdelay_Req every 2^-14 s, 12 changes: 6 of role, 2 of speed, 2 faults
+       and 2 second responders
+     - stamps 0.0011 ns (target 0.01 ns)
+     - no servo
+     - 14.6 s
+   * - ``rand_roles_b``
+     - 6202
+     - Pdelay_Req every 2^-15 s, 9 changes: 7 of role and 2 faults
+     - stamps 0.0010 ns
+     - no servo
+     - 5.9 s
+   * - ``rand_resets_a``
+     - 6301
+     - Three cores, 5 resets: 3 on ``time_rst_n``, 2 on ``rst_n`` (one
+       cutting a frame)
+     - stamps 0.0001 ns
+     - no servo
+     - 9.2 s
+   * - ``rand_resets_b``
+     - 6302
+     - Three cores, 4 resets: 2 on ``rst_n``, 2 on both (each cutting a
+       frame)
+     - stamps 0.0001 ns
+     - no servo
+     - 9.4 s
+
+The time error and relock figures are the MEASURE lines of each test, and
+the wall time is that of ``make ts-top-NAME`` (``time.txt``) on the shared
+machine with two tests at a time. The same lists took 35 to 77 s for
+``rand_sync`` when the machine was heavily loaded, which is above the budget
+of about 60 s a test.
+
+Outside the list, ``rand_sync`` ran at the 20 seeds 7001 to 7020,
+``rand_roles`` at the 10 seeds 7201 to 7210 and ``rand_resets`` at the 10
+seeds 7301 to 7310, and all pass. Their failures on the way were all in the
+testbench, and each was fixed there:
+
+* a second responder that sent its follow-up at once completed the exchange
+  before the real Pdelay_Resp came, so it now sends the Pdelay_Resp alone;
+* the Sync path model kept the lock and the waiting Sync of a Slave port
+  that lost asCapable, and ended its holdover before the first result after
+  the port was Slave again, against the specification's Roles and Slave port
+  sections;
+* it judged a grandmaster's Sync spacing across a time in which the port was
+  not asCapable, and therefore sent no Syncs;
+* an outage within one interval of ``SYNC_TIMEOUT`` left the model unable to
+  tell whether the time-out ran out, and a long one took asCapable from the
+  Slave port, so outages now keep clear of both;
+* a peer delay fault armed while an end of its link was Disabled hit the
+  first exchange after the port came back, where ``rand_roles`` expected a
+  clean start;
+* background frames started before the latency registers were written, and
+  the harness stamped them with the values it was about to write.
+
+Some of what the specification asks for is not yet covered by the random
+tests. The Sync path model does not follow a reset, a role change or a speed
+change, so ``rand_sync`` has none of them, and these are covered with peer
+delay alone (``rand_roles``, ``rand_resets``) and by the directed tests with
+the servo locked. The random tests do not start from a random initial state,
+and they have not been run under Verilator.
+
 Proofs
 ------
 
