@@ -1012,6 +1012,7 @@ module tb_tsync;
   `include "tests_errors.svh"
   `include "tests_model.svh"
   `include "tests_host.svh"
+  `include "tests_random.svh"
 
   initial begin : main
     string test_name;
@@ -1027,6 +1028,7 @@ module tb_tsync;
     if (!found) run_errors_test(test_name, found);
     if (!found) run_model_test(test_name, found);
     if (!found) run_host_test(test_name, found);
+    if (!found) run_random_test(test_name, found);
     if (!found) $fatal(1, "unknown test %s", test_name);
 
     if (harness_started) harness_summary();
