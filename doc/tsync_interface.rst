@@ -456,7 +456,8 @@ PSLVERR while the clock unit is in reset.
      - 0
      - 1 sets the synchronized clock to the staged time, 2 steps it forward
        by the staged time, 3 steps it backward by it. Refused unless
-       ``GRANDMASTER`` is set, and every other value is refused. Reads give 0
+       ``GRANDMASTER`` is set, or while ``SET_NS`` holds 10^9 or more, and
+       every other value is refused. Reads give 0
 
 The reset values of the increments are those of a reset on ``time_rst_n``
 (1.876 ns). A reset on ``rst_n`` alone leaves them as they were.

@@ -738,6 +738,14 @@ trims again. The rest
 of the core runs on. A set of the synchronized clock by the host then gives it
 its time again.
 
+The clock registers take the clock unit's reset as it comes, without a
+synchronizer, so that the first access after its release is exact to the
+edge. A write in the cycle in which that reset asserts may take effect in
+whole, in part or not at all. A partly written ``SET_SEC_HI``, ``SET_SEC_LO``
+or ``SET_FRAC`` still holds a legal time, but ``SET_NS`` can be left at 10^9
+or more. A ``TIME_CMD`` write is therefore refused while ``SET_NS`` holds
+10^9 or more, and the host must stage the time again after such a reset.
+
 The servo sees the clock unit's reset through a two-flop synchronizer,
 because that reset can assert in any phase of the core clock. It stops
 following two cycles after the clock unit enters reset and follows again two

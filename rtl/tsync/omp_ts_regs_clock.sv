@@ -91,6 +91,7 @@ module omp_ts_regs_clock
   logic write_ok;
   logic read_ok;
   logic time_cmd_legal;
+  logic staged_ns_legal;
 
   // Value checks
   always_ff @(posedge clk_i) begin
@@ -101,12 +102,13 @@ module omp_ts_regs_clock
   assign trim_refused = trim_write < 0 ? trim_write < bound_negative_q :
       trim_write > signed'({1'b0, rate_bound_i});
   assign time_cmd_legal = wdata_i inside {CmdSet, CmdStepForward, CmdStepBackward};
+  assign staged_ns_legal = set_time_q.ns < NsWidth'(NsPerSecond);
 
   always_comb begin
     case (index_i)
       IdxTrim: refused = !grandmaster_i || trim_refused;
       IdxSetNs: refused = wdata_i[NsWidth-1:0] >= NsWidth'(NsPerSecond);
-      IdxTimeCmd: refused = !grandmaster_i || !time_cmd_legal;
+      IdxTimeCmd: refused = !grandmaster_i || !time_cmd_legal || !staged_ns_legal;
       default: refused = 1'b0;
     endcase
   end
@@ -114,7 +116,9 @@ module omp_ts_regs_clock
   // Nothing here may be touched while the clock unit is in reset. We take
   // that reset as it comes, because its release is synchronous to our clock
   // and the first access after it is specified to the edge. An assertion in
-  // the cycle of a write can still leave a staging register partly written.
+  // the cycle of a write can still leave a staging register partly written,
+  // so a time command is refused while the staged nanoseconds are out of
+  // range.
   assign write_ok = write_i && time_rst_ni && !refused;
   assign read_ok  = read_i && time_rst_ni;
   assign error_o  = (write_i || read_i) && (!time_rst_ni || (write_i && refused));
@@ -246,6 +250,9 @@ module omp_ts_regs_clock
   staged_ns_legal_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       set_time_q.ns < NsWidth'(NsPerSecond));
+  step_ns_legal_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      host_step_o.valid |-> host_step_o.value.ns < NsWidth'(NsPerSecond));
   step_kind_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       host_step_o.valid |-> !(host_step_o.set && host_step_o.negative));
