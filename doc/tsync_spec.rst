@@ -487,6 +487,10 @@ correctionField, and y saturated to 32 bits as cumulativeScaledRateOffset,
 with the other TLV fields zero. y is the grandmaster's own rate against its
 local clock, which downstream cores measure their neighborRateRatio against,
 so a trimmed grandmaster still corrects a Sync's residence correctly.
+The Follow_Up takes y as it stood three cycles before the egress stamp came
+back. That delay lets a synchronizer of the clock unit's reset catch up, so a
+Follow_Up built as that reset asserts carries the y of before the reset or 0,
+never a value sampled while the clock unit's registers were being cleared.
 
 A bridge's Follow_Up needs both its own Sync's egress stamp and the Slave's
 answer for the Sync that triggered it. It then runs a Follow_Up job on the

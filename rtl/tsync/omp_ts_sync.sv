@@ -12,6 +12,7 @@ module omp_ts_sync
 ) (
     input  logic                                    clk_i,
     input  logic                                    rst_ni,
+    input  logic                                    time_rst_ni,
     input  omp_ts_ctrl_t                            ctrl_i,
     input  omp_ts_servo_ctrl_t                      servo_ctrl_i,
     input  omp_ts_port_ctrl_t   [CFG.num_ports-1:0] port_ctrl_i,
@@ -108,6 +109,49 @@ module omp_ts_sync
       .evt_o              (slave_evt)
   );
 
+  // Rate for the grandmaster's Follow_Up
+  //
+  // y comes from the clock unit, whose reset asserts at any time against our
+  // clock, so a sample in that cycle can be garbled. We delay y by three
+  // cycles and give 0 while the synchronized reset shows, which covers the
+  // garbled sample.
+  localparam int unsigned RateOffsetWidth = 32;
+  localparam int unsigned RateDelay = 3;
+
+  function automatic logic signed [RateOffsetWidth-1:0] saturate_rate(input omp_ts_rate_t rate);
+    logic [RateWidth-RateOffsetWidth:0] top;
+    top = rate[RateWidth-1:RateOffsetWidth-1];
+    if (top == '0 || top == '1) begin
+      return rate[RateOffsetWidth-1:0];
+    end
+    return rate[RateWidth-1] ? {1'b1, {(RateOffsetWidth - 1) {1'b0}}} :
+        {1'b0, {(RateOffsetWidth - 1) {1'b1}}};
+  endfunction
+
+  logic                                                   clock_running;
+  logic        [      RateDelay-1:0][RateOffsetWidth-1:0] rate_delay_q;
+  logic signed [RateOffsetWidth-1:0]                      follow_up_rate;
+
+  omp_sync u_clock_running (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (time_rst_ni),
+      .q_o   (clock_running)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rate_delay_q <= '0;
+    end else begin
+      rate_delay_q <= {rate_delay_q[RateDelay-2:0], saturate_rate(clock_info_i.rate)};
+    end
+  end
+
+  assign follow_up_rate = clock_running ? signed'(rate_delay_q[RateDelay-1]) : '0;
+
+  logic unused_clock_info;
+  assign unused_clock_info = ^{clock_info_i.local_inc, clock_info_i.sync_inc, clock_info_i.steps};
+
   // Master ports
   logic trigger;
   logic abandon;
@@ -126,7 +170,7 @@ module omp_ts_sync
         .ctrl_i             (ctrl_i),
         .port_ctrl_i        (port_ctrl_i[p]),
         .pdelay_info_i      (pdelay_info_i[p]),
-        .clock_info_i       (clock_info_i),
+        .rate_offset_i      (follow_up_rate),
         .tick_i             (tick_i),
         .trigger_i          (trigger),
         .abandon_i          (abandon),

@@ -15,32 +15,31 @@ module omp_ts_sync_master
     parameter omp_ts_cfg_t CFG = OmpTsDefaultCfg
     /* verilator lint_on UNUSEDPARAM */
 ) (
-    input  logic                clk_i,
-    input  logic                rst_ni,
-    input  omp_ts_ctrl_t        ctrl_i,
-    input  omp_ts_port_ctrl_t   port_ctrl_i,
-    input  omp_ts_pdelay_info_t pdelay_info_i,
-    input  omp_ts_clock_info_t  clock_info_i,
-    input  logic                tick_i,
-    input  logic                trigger_i,
-    input  logic                abandon_i,
-    input  logic                receipt_valid_i,
-    input  omp_ts_msg_req_t     receipt_follow_up_i,
-    input  omp_ts_job_req_t     receipt_job_i,
-    output omp_ts_slot_t        slot_o,
-    input  omp_ts_egress_t      egress_i,
-    output omp_ts_msg_req_t     msg_req_o,
-    input  logic                msg_ack_i,
-    output omp_ts_job_req_t     job_o,
-    input  omp_ts_job_rsp_t     job_i,
-    output omp_ts_sync_evt_t    evt_o
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  omp_ts_ctrl_t               ctrl_i,
+    input  omp_ts_port_ctrl_t          port_ctrl_i,
+    input  omp_ts_pdelay_info_t        pdelay_info_i,
+    input  logic signed         [31:0] rate_offset_i,
+    input  logic                       tick_i,
+    input  logic                       trigger_i,
+    input  logic                       abandon_i,
+    input  logic                       receipt_valid_i,
+    input  omp_ts_msg_req_t            receipt_follow_up_i,
+    input  omp_ts_job_req_t            receipt_job_i,
+    output omp_ts_slot_t               slot_o,
+    input  omp_ts_egress_t             egress_i,
+    output omp_ts_msg_req_t            msg_req_o,
+    input  logic                       msg_ack_i,
+    output omp_ts_job_req_t            job_o,
+    input  omp_ts_job_rsp_t            job_i,
+    output omp_ts_sync_evt_t           evt_o
 );
 
   localparam int unsigned SettleWidth = $clog2(TxStampCycles + 1);
   localparam logic [SettleWidth-1:0] SlotSettled = SettleWidth'(TxStampCycles);
   localparam int unsigned TimeoutWidth = $bits(ctrl_i.egress_timeout);
   localparam int unsigned FieldNsWidth = $bits(omp_ts_field_t) - SecWidth;
-  localparam int unsigned RateOffsetWidth = 32;
 
   typedef enum logic [2:0] {
     MasterIdle   = 3'd0,
@@ -49,16 +48,6 @@ module omp_ts_sync_master
     MasterPlace  = 3'd3,  // both in, job place still busy
     MasterJob    = 3'd4   // Follow_Up job in flight
   } state_e;
-
-  function automatic logic signed [RateOffsetWidth-1:0] saturate_rate(input omp_ts_rate_t rate);
-    logic [RateWidth-RateOffsetWidth:0] top;
-    top = rate[RateWidth-1:RateOffsetWidth-1];
-    if (top == '0 || top == '1) begin
-      return rate[RateOffsetWidth-1:0];
-    end
-    return rate[RateWidth-1] ? {1'b1, {(RateOffsetWidth - 1) {1'b0}}} :
-        {1'b0, {(RateOffsetWidth - 1) {1'b1}}};
-  endfunction
 
   // Role and mode
   logic active;
@@ -257,7 +246,7 @@ module omp_ts_sync_master
       follow_up_msg.body_time.sec = egress_i.sync_time.sec;
       follow_up_msg.body_time.ns  = FieldNsWidth'(egress_i.sync_time.ns);
       follow_up_msg.correction    = omp_ts_interval_t'(egress_i.sync_time.frac);
-      follow_up_msg.rate_offset   = saturate_rate(clock_info_i.rate);
+      follow_up_msg.rate_offset   = rate_offset_i;
     end else begin
       follow_up_msg            = receipt_follow_up_i;
       follow_up_msg.correction = job_i.value[0];
@@ -340,9 +329,6 @@ module omp_ts_sync_master
     pdelay_info_i.delay_valid,
     pdelay_info_i.mean_link_delay,
     pdelay_info_i.lost_count,
-    clock_info_i.local_inc,
-    clock_info_i.sync_inc,
-    clock_info_i.steps,
     egress_i.steps,
     job_i.stamp,
     job_i.value[NumJobValues-1:1]

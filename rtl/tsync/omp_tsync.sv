@@ -191,6 +191,7 @@ module omp_tsync
   ) u_sync (
       .clk_i        (clk),
       .rst_ni       (rst_core_n),
+      .time_rst_ni  (rst_time_n),
       .ctrl_i       (ctrl),
       .servo_ctrl_i (servo_ctrl),
       .port_ctrl_i  (port_ctrl),
