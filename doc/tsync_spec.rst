@@ -506,8 +506,10 @@ are sent. A Sync already waiting at the frame builder when the next trigger
 comes is kept, and a trigger that comes while a Follow_Up waits at the builder
 sends its Sync after that Follow_Up. If the egress stamp has not come back at
 the ``EGRESS_TIMEOUT``-th tick after the Sync was asked for, the exchange is
-abandoned and counts ``SYNC_EGRESS_TIMEOUT``. A role change abandons the
-port's exchange.
+abandoned and counts ``SYNC_EGRESS_TIMEOUT``. A Sync kept at the builder for
+a newer trigger is still the frame that goes out, so its time-out runs on
+from its own request and is not restarted by that trigger. A role change
+abandons the port's exchange.
 
 .. list-table::
    :header-rows: 1

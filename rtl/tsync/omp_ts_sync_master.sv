@@ -212,7 +212,9 @@ module omp_ts_sync_master
         settle_q <= settle_q + 1'b1;
       end
 
-      if (open_sync || restart) begin
+      // A Sync reused by a newer trigger is the frame that goes out, so its
+      // time-out keeps counting from its own request.
+      if (open_sync) begin
         ticks_q <= '0;
       end else if (tick_i && state_q == MasterStamp) begin
         ticks_q <= ticks_q + 1'b1;
