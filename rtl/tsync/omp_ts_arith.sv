@@ -145,8 +145,8 @@ module omp_ts_arith
   endfunction
 
   function automatic step_t op_mul(input work_index_t dst, input src_e a, input logic [2:0] a_limbs,
-                                   input src_e b, input logic [2:0] b_limbs,
-                                   input logic b_unsigned, input logic [5:0] shift);
+                                   input src_e b, input logic [2:0] b_limbs, input logic b_unsigned,
+                                   input logic [5:0] shift);
     step_t step;
     step            = blank(OpMul);
     step.dst        = dst;
@@ -385,64 +385,64 @@ module omp_ts_arith
   end
 
   // Sequencer
-  logic                          busy_q;
-  step_t                         step_q;
-  step_index_t                   next_index_q;
-  logic             [NumReq-1:0] place_q;
-  logic                          error_q;
-  logic                          far_q;
-  work_mask_t                    pending_q;
-  logic                          sum_pending_q;
+  logic                                 busy_q;
+  step_t                                step_q;
+  step_index_t                          next_index_q;
+  logic             [       NumReq-1:0] place_q;
+  logic                                 error_q;
+  logic                                 far_q;
+  work_mask_t                           pending_q;
+  logic                                 sum_pending_q;
 
-  logic                          hold;
-  logic                          issue;
-  logic                          finishing;
-  step_index_t                   next_index;
-  step_t                         next_step;
-  op_e                           coming_op;
-  logic                          coming_busy;
-  work_mask_t                    issue_mask;
-  work_mask_t                    landing;
-  work_mask_t                    landing_next;
-  work_mask_t                    pending_next;
-  logic                          sum_pending_next;
-  logic                          all_landed;
-  logic                          all_land_next;
-  logic                          check_fail;
-  logic                          operand_fail;
-  logic                          step_error;
-  logic                          far_now;
+  logic                                 hold;
+  logic                                 issue;
+  logic                                 finishing;
+  step_index_t                          next_index;
+  step_t                                next_step;
+  op_e                                  coming_op;
+  logic                                 coming_busy;
+  work_mask_t                           issue_mask;
+  work_mask_t                           landing;
+  work_mask_t                           landing_next;
+  work_mask_t                           pending_next;
+  logic                                 sum_pending_next;
+  logic                                 all_landed;
+  logic                                 all_land_next;
+  logic                                 check_fail;
+  logic                                 operand_fail;
+  logic                                 step_error;
+  logic                                 far_now;
 
-  logic                          tdiff_valid_next;
+  logic                                 tdiff_valid_next;
   // The far bit of the announced tag is not needed ahead
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [TdiffTagWidth-1:0]      tdiff_tag_next;
+  logic             [TdiffTagWidth-1:0] tdiff_tag_next;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                          tdiff_valid;
-  logic [TdiffTagWidth-1:0]      tdiff_tag;
-  omp_ts_interval_t              tdiff_diff;
-  logic                          tdiff_error;
-  logic                          add_start;
-  logic                          add_done;
-  work_index_t                   add_dst_q;
-  omp_ts_interval_t              add_result;
-  logic                          mul_ready;
-  logic                          mul_done_next;
-  work_index_t                   mul_tag_next;
-  logic                          mul_done;
-  work_index_t                   mul_tag;
-  omp_ts_interval_t              mul_product;
-  logic                          div_idle;
-  logic                          div_done_next;
-  logic                          div_done;
-  logic                          div_error;
-  work_index_t                   div_dst_q;
-  omp_ts_interval_t              div_quot;
-  logic                          sum_start;
-  logic                          sum_done;
-  logic                          sum_error;
-  omp_ts_stamp_t                 sum_result;
-  omp_ts_stamp_t                 sum_q;
+  logic                                 tdiff_valid;
+  logic             [TdiffTagWidth-1:0] tdiff_tag;
+  omp_ts_interval_t                     tdiff_diff;
+  logic                                 tdiff_error;
+  logic                                 add_start;
+  logic                                 add_done;
+  work_index_t                          add_dst_q;
+  omp_ts_interval_t                     add_result;
+  logic                                 mul_ready;
+  logic                                 mul_done_next;
+  work_index_t                          mul_tag_next;
+  logic                                 mul_done;
+  work_index_t                          mul_tag;
+  omp_ts_interval_t                     mul_product;
+  logic                                 div_idle;
+  logic                                 div_done_next;
+  logic                                 div_done;
+  logic                                 div_error;
+  work_index_t                          div_dst_q;
+  omp_ts_interval_t                     div_quot;
+  logic                                 sum_start;
+  logic                                 sum_done;
+  logic                                 sum_error;
+  omp_ts_stamp_t                        sum_result;
+  omp_ts_stamp_t                        sum_q;
 
   // Hazards. The answer may take results that arrive in its own cycle.
   assign all_landed = (pending_q & ~landing) == '0 && !(sum_pending_q && !sum_done);
@@ -513,9 +513,9 @@ module omp_ts_arith
     end
   end
 
-  assign pending_next     = (pending_q & ~landing) | issue_mask;
+  assign pending_next = (pending_q & ~landing) | issue_mask;
   assign sum_pending_next = (sum_pending_q && !sum_done) || sum_start;
-  assign all_land_next    = (pending_next & ~landing_next) == '0 && !(sum_pending_next && !sum_start);
+  assign all_land_next = (pending_next & ~landing_next) == '0 && !(sum_pending_next && !sum_start);
 
   // The next job is granted one cycle ahead of the answer, so that its
   // operands are copied while the answer goes out. The answer issues in the
@@ -523,7 +523,7 @@ module omp_ts_arith
   // for lands by then. Without a waiting job then, the next one is granted in
   // the answer cycle or later.
   assign coming_busy = load || (busy_q && !finishing);
-  assign coming_op   = (load || issue) ? next_step.op : step_q.op;
+  assign coming_op = (load || issue) ? next_step.op : step_q.op;
   assign enable = (!load && (!busy_q || finishing)) ||
       (coming_busy && coming_op == OpAnswer && all_land_next);
 
@@ -588,9 +588,8 @@ module omp_ts_arith
     endcase
   endfunction
 
-  function automatic omp_ts_stamp_t stamp_source(input stamp_e select,
-                                                 input omp_ts_stamp_t [NumStamps-1:0] stamps,
-                                                 input omp_ts_stamp_t sum);
+  function automatic omp_ts_stamp_t stamp_source(
+      input stamp_e select, input omp_ts_stamp_t [NumStamps-1:0] stamps, input omp_ts_stamp_t sum);
     case (select)
       Stamp0:  return stamps[0];
       Stamp1:  return stamps[1];
@@ -604,11 +603,14 @@ module omp_ts_arith
   assign b_value = source(step_q.b, work_q, value_q);
 
   // Checks at issue
-  assign check_fail = issue && step_q.check != CheckNone &&
-      !fits(a_value, 32'(step_q.check_width), step_q.check == CheckSigned);
-  assign operand_fail = issue && step_q.op == OpMul &&
-      !(fits(a_value, LimbWidth * (32'(step_q.a_limbs) + 1), 1'b1) &&
-        fits(b_value, LimbWidth * (32'(step_q.b_limbs) + 1), !step_q.b_unsigned));
+  assign check_fail = issue && step_q.check != CheckNone && !fits(
+      a_value, 32'(step_q.check_width), step_q.check == CheckSigned
+  );
+  assign operand_fail = issue && step_q.op == OpMul && !(fits(
+      a_value, LimbWidth * (32'(step_q.a_limbs) + 1), 1'b1
+  ) && fits(
+      b_value, LimbWidth * (32'(step_q.b_limbs) + 1), !step_q.b_unsigned
+  ));
 
   // Time differences
   omp_ts_tdiff #(
@@ -642,7 +644,7 @@ module omp_ts_arith
   logic             [HalfWidth-1:0] add_b_high_q;
 
   assign add_start = issue && (step_q.op == OpAdd || step_q.op == OpSub);
-  assign subtract  = step_q.op == OpSub;
+  assign subtract = step_q.op == OpSub;
   assign b_operand = subtract ? ~b_value : b_value;
   assign low_sum   = {1'b0, a_value[HalfWidth-1:0]} + {1'b0, b_operand[HalfWidth-1:0]} +
       (HalfWidth + 1)'(subtract);
