@@ -12,7 +12,9 @@ rtl/tsync/omp_ts_tdiff.sv
 rtl/tsync/omp_ts_mul.sv
 rtl/tsync/omp_ts_div.sv
 rtl/tsync/omp_ts_stamp_sum.sv
+rtl/tsync/omp_ts_arith_pkg.sv
 rtl/tsync/omp_ts_arith_queue.sv
+rtl/tsync/omp_ts_arith_seq.sv
 rtl/tsync/omp_ts_arith.sv
 rtl/tsync/omp_ts_servo_step.sv
 rtl/tsync/omp_ts_servo.sv

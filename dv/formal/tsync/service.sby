@@ -24,7 +24,7 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL omp_pkg.sv omp_ts_pkg.sv omp_ts_tdiff.sv omp_ts_mul.sv omp_ts_div.sv omp_ts_stamp_sum.sv omp_ts_arith_queue.sv omp_ts_arith.sv omp_ts_service_check.sv omp_ts_service_check_bind.sv omp_ts_service_formal.sv --top omp_ts_service_formal
+read_slang -D SYNTHESIS -D FORMAL omp_pkg.sv omp_ts_pkg.sv omp_ts_tdiff.sv omp_ts_mul.sv omp_ts_div.sv omp_ts_stamp_sum.sv omp_ts_arith_pkg.sv omp_ts_arith_queue.sv omp_ts_arith_seq.sv omp_ts_arith.sv omp_ts_service_check.sv omp_ts_service_check_bind.sv omp_ts_service_formal.sv --top omp_ts_service_formal
 prep -flatten -top omp_ts_service_formal
 # The sequencer's program becomes logic rather than a ROM
 memory_map
@@ -37,7 +37,9 @@ rtl/tsync/omp_ts_tdiff.sv
 rtl/tsync/omp_ts_mul.sv
 rtl/tsync/omp_ts_div.sv
 rtl/tsync/omp_ts_stamp_sum.sv
+rtl/tsync/omp_ts_arith_pkg.sv
 rtl/tsync/omp_ts_arith_queue.sv
+rtl/tsync/omp_ts_arith_seq.sv
 rtl/tsync/omp_ts_arith.sv
 dv/formal/tsync/omp_ts_service_check.sv
 dv/formal/tsync/omp_ts_service_check_bind.sv
