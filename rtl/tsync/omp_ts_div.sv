@@ -143,9 +143,9 @@ module omp_ts_div
   // must be zero, and that remainder below the divisor, else the quotient is
   // too large.
   logic [TrialWidth-1:0] trial;
-  logic [  TrialWidth:0] less_one;
-  logic [  TrialWidth:0] less_two;
-  logic [  TrialWidth:0] less_three;
+  logic [TrialWidth:0] less_one;
+  logic [TrialWidth:0] less_two;
+  logic [TrialWidth:0] less_three;
   logic [DivisorWidth-1:0] rem_next;
   logic [DigitWidth-1:0] digit;
 
@@ -194,11 +194,11 @@ module omp_ts_div
 
   assign quot_signed = negative_q ? -{1'b0, quot_q[DoubleWidth-1:1]} : {1'b0, quot_q[DoubleWidth-1:1]};
 
-  assign idle_o      = state_q == DivIdle;
+  assign idle_o = state_q == DivIdle;
   assign done_next_o = state_q == DivStep && step_q == StepWidth'(NumSteps - 1);
-  assign done_o      = state_q == DivSign;
-  assign error_o     = !den_ok_q || over_q;
-  assign quot_o      = {{(ValueWidth - QuotWidth - 1) {quot_signed[QuotWidth]}}, quot_signed};
+  assign done_o = state_q == DivSign;
+  assign error_o = !den_ok_q || over_q;
+  assign quot_o = {{(ValueWidth - QuotWidth - 1) {quot_signed[QuotWidth]}}, quot_signed};
 
 `ifndef SYNTHESIS
   // verilog_format: off

@@ -137,14 +137,14 @@ module omp_ts_mul
     return {(index == last) && !is_unsigned && limb[LimbWidth-1], limb};
   endfunction
 
-  logic                valid1_q;
-  logic                first1_q;
-  logic                end1_q;
-  column_t             column1_q;
-  limb_t               a_limb1_q;
-  limb_t               b_limb1_q;
-  logic [         5:0] shift1_q;
-  logic [TagWidth-1:0] tag1_q;
+  logic                   valid1_q;
+  logic                   first1_q;
+  logic                   end1_q;
+  column_t                column1_q;
+  limb_t                  a_limb1_q;
+  limb_t                  b_limb1_q;
+  logic    [         5:0] shift1_q;
+  logic    [TagWidth-1:0] tag1_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -196,13 +196,13 @@ module omp_ts_mul
 
   // Column sums. A product that follows another starts its column 0 while
   // the other is read out, which only reads the sum and the dropped limbs.
-  logic                                            finish_q;
-  column_t                                         final_column_q;
-  logic        [                  5:0]             shift3_q;
-  logic        [         TagWidth-1:0]             tag3_q;
-  logic signed [         SumWidth-1:0]             sum_q;
-  logic signed [         SumWidth-1:0]             sum_base;
-  logic        [     ProductLimbs-1:0][LimbWidth-1:0] product_q;
+  logic                                          finish_q;
+  column_t                                       final_column_q;
+  logic        [             5:0]                shift3_q;
+  logic        [    TagWidth-1:0]                tag3_q;
+  logic signed [    SumWidth-1:0]                sum_q;
+  logic signed [    SumWidth-1:0]                sum_base;
+  logic        [ProductLimbs-1:0][LimbWidth-1:0] product_q;
 
   always_comb begin
     if (!first2_q) begin
@@ -239,10 +239,10 @@ module omp_ts_mul
   // Read out: the dropped limbs, the last column sum in two limbs and the
   // sign above. The whole product fits its limbs, so the rest of the last
   // sum is a copy of the sign.
-  logic [ProductLimbs-1:0][LimbWidth-1:0] limbs;
+  logic [          ProductLimbs-1:0][LimbWidth-1:0] limbs;
   // The scaled answers end below the top limb's last bits
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [ProductLimbs*LimbWidth-1:0]      product_bits;
+  logic [ProductLimbs*LimbWidth-1:0]                product_bits;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin

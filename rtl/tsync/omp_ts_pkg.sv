@@ -137,14 +137,14 @@ package omp_ts_pkg;
 
   // gPTP message types handled by the core
   typedef enum logic [3:0] {
-    MsgSync                = 4'h0,
-    MsgPdelayReq           = 4'h2,
-    MsgPdelayResp          = 4'h3,
-    MsgFollowUp            = 4'h8,
-    MsgPdelayRespFollowUp  = 4'hA,
-    MsgAnnounce            = 4'hB,
-    MsgSignaling           = 4'hC,
-    MsgManagement          = 4'hD
+    MsgSync               = 4'h0,
+    MsgPdelayReq          = 4'h2,
+    MsgPdelayResp         = 4'h3,
+    MsgFollowUp           = 4'h8,
+    MsgPdelayRespFollowUp = 4'hA,
+    MsgAnnounce           = 4'hB,
+    MsgSignaling          = 4'hC,
+    MsgManagement         = 4'hD
   } omp_ts_msg_e;
 
   // Frame constants
@@ -304,16 +304,16 @@ package omp_ts_pkg;
 
   // Global settings
   typedef struct packed {
-    logic                      grandmaster;
-    logic [7:0]                domain;
-    logic [TcWidth-1:0]        ptp_tc;
-    logic [63:0]               clock_id;
-    logic signed [7:0]         log_sync_interval;
-    logic [3:0]                window;
-    logic [3:0]                allowed_lost;
-    logic [7:0]                egress_timeout;
-    logic [31:0]               delay_thresh;
-    logic [31:0]               rate_bound;
+    logic               grandmaster;
+    logic [7:0]         domain;
+    logic [TcWidth-1:0] ptp_tc;
+    logic [63:0]        clock_id;
+    logic signed [7:0]  log_sync_interval;
+    logic [3:0]         window;
+    logic [3:0]         allowed_lost;
+    logic [7:0]         egress_timeout;
+    logic [31:0]        delay_thresh;
+    logic [31:0]        rate_bound;
   } omp_ts_ctrl_t;
 
   // Port settings

@@ -26,15 +26,15 @@ module omp_ts_stamp_sum
   localparam logic [NsWidth-1:0] Billion = NsWidth'(NsPerSecond);
 
   // Stage 1: separate sums and the range
-  logic                      valid1_q;
-  logic                      ok1_q;
-  logic [StampFracWidth:0]   frac1_q;
-  logic [    NsSumWidth-1:0] ns1_q;
-  logic [      SecWidth-1:0] sec1_q;
-  logic [      SecWidth-1:0] sec_up1_q;
-  logic [       NsWidth-1:0] interval_ns;
-  logic                      interval_ok;
-  logic                      stamp_ok;
+  logic                    valid1_q;
+  logic                    ok1_q;
+  logic [StampFracWidth:0] frac1_q;
+  logic [  NsSumWidth-1:0] ns1_q;
+  logic [    SecWidth-1:0] sec1_q;
+  logic [    SecWidth-1:0] sec_up1_q;
+  logic [     NsWidth-1:0] interval_ns;
+  logic                    interval_ok;
+  logic                    stamp_ok;
 
   assign interval_ns = interval_i[IntervalTop-1:StampFracWidth];
   assign interval_ok = interval_i[IntervalWidth-1:IntervalTop] == '0 && interval_ns < Billion;
@@ -65,7 +65,7 @@ module omp_ts_stamp_sum
 
   assign ns_carried = ns1_q[NsWidth-1:0] + NsWidth'(frac1_q[StampFracWidth]);
   assign ns_wrapped = {1'b0, ns1_q} + WrapWidth'(frac1_q[StampFracWidth]) - WrapWidth'(NsPerSecond);
-  assign wrap       = !ns_wrapped[WrapWidth-1];
+  assign wrap = !ns_wrapped[WrapWidth-1];
 
   always_comb begin
     sum_o = '0;
