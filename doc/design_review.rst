@@ -523,3 +523,28 @@ test or run that covers it. The tests are in ``dv/tests/tsync`` and
      - ``ts_reset_rate_job``, ``ts_reset_time``, ``ts_reset_time_b`` and
        ``ts_reset_first_access`` check the behaviour at the edges. No
        simulation shows metastability
+   * - The clock registers take the clock unit's reset unsynchronized, so a
+       reset that asserts in a ``SET_NS`` write could leave 10^9 or more
+       staged, which a later set would load (found by reading)
+     - minor
+     - ``TIME_CMD`` is refused while ``SET_NS`` holds 10^9 or more, which
+       keeps the first access after the release exact to the edge
+     - The assertion that a host step never carries 10^9 ns or more runs in
+       every top-level test. No simulation writes a register partly
+   * - A grandmaster Follow_Up built in the cycle in which the clock unit's
+       reset asserts could carry a garbled cumulativeScaledRateOffset (found
+       by reading)
+     - minor
+     - The Sync unit takes y three cycles late and gives 0 while a two-flop
+       synchronizer shows the clock unit in reset
+     - ``sync_gm_trim`` and ``sync_gm_step`` check the rate that the
+       Follow_Ups carry. No simulation shows metastability
+   * - A trigger that reused a Sync still waiting at the frame builder
+       restarted its egress time-out, and the specification was silent
+       (found by reading)
+     - minor
+     - The time-out counts from the request of the Sync that goes out, and
+       the Master ports section says so
+     - ``ts_regs_sync_egress_queued`` (a grandmaster Sync held at the
+       builder until its time-out). No test checks the count across a
+       reusing trigger
