@@ -181,7 +181,8 @@ module omp_ts_arith_seq
 
   assign pending_next = (pending_q & ~landing_i) | issue_mask;
   assign sum_pending_next = (sum_pending_q && !sum_done_i) || sum_start_i;
-  assign all_land_next    = (pending_next & ~landing_next_i) == '0 && !(sum_pending_next && !sum_start_i);
+  assign all_land_next    = (pending_next & ~landing_next_i) == '0 &&
+      !(sum_pending_next && !sum_start_i);
 
   // The next job is granted one cycle ahead of the answer, so that its
   // operands are copied while the answer goes out. The answer issues in the
@@ -235,7 +236,8 @@ module omp_ts_arith_seq
   assert property (@(posedge clk_i) disable iff (!rst_ni) (landing_i & ~pending_q) == '0);
   landing_predicted_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rst_ni && $past(rst_ni) |-> landing_i == $past(landing_next_i) && sum_done_i == $past(sum_start_i));
+      rst_ni && $past(rst_ni) |->
+      landing_i == $past(landing_next_i) && sum_done_i == $past(sum_start_i));
   idle_between_jobs_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       load_i |-> pending_next == '0 && !sum_pending_next);
