@@ -3,8 +3,9 @@
 // The adjustment is a signed count of 2^-16 ns below 2^23 ns in magnitude,
 // so the nanoseconds wrap at most once and the seconds move by at most one.
 // Four stages, one add in depth each: the fraction with its carry, the signed
-// nanosecond sum, both wrapped candidates, then the selection with the carry
-// or borrow into the seconds. The step count is passed along.
+// nanosecond sum, both wrapped candidates with the borrow out of the seconds,
+// then the selection with the carry into the seconds. The step count is passed
+// along.
 module omp_ts_stamp_add
   import omp_pkg::*;
   import omp_ts_pkg::*;
@@ -118,7 +119,7 @@ module omp_ts_stamp_add
   always_ff @(posedge clk_i) begin
     if (valid2_q) begin
       for (int unsigned c = 0; c < NumClocks; c++) begin
-        sec3_q[c]     <= sec2_q[c];
+        sec3_q[c]     <= sec2_q[c] - SecWidth'(ns2_q[c][SumWidth-1]);
         ns3_q[c]      <= ns2_q[c][NsWidth-1:0];
         ns_up3_q[c]   <= ns_up[c][NsWidth-1:0];
         ns_down3_q[c] <= ns_down[c][NsWidth-1:0];
@@ -130,7 +131,9 @@ module omp_ts_stamp_add
     end
   end
 
-  // Stage 4: selection and the seconds
+  // Stage 4: selection and the carry into the seconds. The borrow is taken
+  // in stage 3, because a seconds adder steered by both flags missed the
+  // clock at eight ports.
   omp_ts_stamp_t [NumClocks-1:0] clock_out;
 
   always_comb begin
@@ -138,7 +141,7 @@ module omp_ts_stamp_add
       clock_out[c].frac = frac3_q[c];
       if (borrow3_q[c]) begin
         clock_out[c].ns  = ns_up3_q[c];
-        clock_out[c].sec = sec3_q[c] - 1'b1;
+        clock_out[c].sec = sec3_q[c];
       end else if (carry3_q[c]) begin
         clock_out[c].ns  = ns_down3_q[c];
         clock_out[c].sec = sec3_q[c] + 1'b1;
