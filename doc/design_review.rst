@@ -476,7 +476,7 @@ test or run that covers it. The tests are in ``dv/tests/tsync`` and
        few hundred
      - minor
      - The window stays in flops, 1,504 a port (8 pairs of two 94-bit
-       stamps), 6,016 of the core's 45,179 flops at four ports
+       stamps), 6,016 of the core's 45,760 flops at four ports
      - ``make synth-tsync`` (window flops counted by name in the netlist)
    * - Two oscillators at +100 and -100 ppm are 200.02 ppm apart, so a
        neighborRateRatio bound of exactly 200 ppm refused the very links the

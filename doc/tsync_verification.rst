@@ -529,8 +529,8 @@ constraints in ``syn/omp_tsync.sdc`` (533 MHz). ``make synth-tsync`` takes the
 default configuration of four ports. ``make synth-tsync-eight`` takes the same
 core at eight ports through a wrapper in ``syn/`` that sets ``num_ports`` and
 nothing else, and which is not part of the core's file list. The run time is
-the wall time of two runs of each on the shared machine, which gave the same
-netlist and figures, and it varies with the load.
+the wall time of one run of each on the shared machine, and it varies with
+the load.
 
 .. list-table::
    :header-rows: 1
@@ -541,26 +541,35 @@ netlist and figures, and it varies with the load.
      - Worst setup slack
      - Run time
    * - Four ports (``make synth-tsync``)
-     - 178,696
-     - 45,179
-     - +138.4 ps
-     - 78 to 105 s
+     - 177,423
+     - 45,760
+     - +130.4 ps
+     - 29 s
    * - Eight ports (``make synth-tsync-eight``)
-     - 318,669
-     - 80,776
-     - +40.2 ps
-     - 148 to 176 s
+     - 318,784
+     - 81,837
+     - +107.7 ps
+     - 62 s
 
-At four ports the worst endpoints are the remainder bits of the divider
-(``u_arith.u_div.rem_q``, +138.4 ps and up). At eight ports they are the top
-bits of the timestamp adders in the taps (``u_stamp.u_add.stamp_o``, +40.2 ps
-at port 4's transmit tap), ahead of the synchronized clock's step candidate
-(``u_clock.u_sync.cand_ns_q``, +102.0 ps) and the multiplier's sum
-(``u_arith.u_mul.sum_q``, +107.4 ps). These are figures of synthesis alone,
-with an ideal clock, wire loads estimated from fan-out and the reset trees not
-yet buffered, so layout will take part of the margin. The estimate of the
-layout that synthesis prints (wires, clock tree and port buffers) meets the
-clock by 58 ps at four ports and by 54 ps at eight.
+At four ports the worst endpoints are in the divider, its magnitude register
+(``u_arith.u_div.magnitude_q``, +130.4 ps) and its remainder
+(``u_arith.u_div.rem_q``, +140.5 ps). At eight ports they are the seconds of
+the timestamp adders in the taps (``u_stamp.u_add.stamp_o``, +107.7 ps at port
+3's receive tap, and ``u_stamp.u_add.sec3_q``, +114.7 ps), ahead of the
+synchronized clock's step candidate (``u_clock.u_sync.cand_sec_q``,
++120.8 ps) and the multiplier's partial products (``u_arith.u_mul.partial2_q``,
++120.9 ps). These are figures of synthesis alone, with an ideal clock, wire
+loads estimated from fan-out and the reset trees not yet buffered, so layout
+will take part of the margin. The estimate of the layout that synthesis
+prints (wires, clock tree and port buffers) meets the clock by 57 ps at four
+ports and by 56 ps at eight.
+
+Small changes elsewhere in the core move these figures by up to about 100 ps,
+because synthesis rebuilds the wide adders differently. Before the stamp
+adder took the borrow out of the seconds one stage earlier, ``make
+synth-tsync`` gave +26.6 ps after a one-line change in the Master port's
+time-out, and ``make synth-tsync-eight`` missed the clock by 117.0 ps, both
+at a tap's stamp adder.
 
 The rate ratio windows are 1,504 flops a port, 6,016 of the flops at four
 ports and 12,032 at eight. They are counted by their register names
