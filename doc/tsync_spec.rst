@@ -487,6 +487,10 @@ correctionField, and y saturated to 32 bits as cumulativeScaledRateOffset,
 with the other TLV fields zero. y is the grandmaster's own rate against its
 local clock, which downstream cores measure their neighborRateRatio against,
 so a trimmed grandmaster still corrects a Sync's residence correctly.
+The Follow_Up takes y as it stood three cycles before the egress stamp came
+back. That delay lets a synchronizer of the clock unit's reset catch up, so a
+Follow_Up built as that reset asserts carries the y of before the reset or 0,
+never a value sampled while the clock unit's registers were being cleared.
 
 A bridge's Follow_Up needs both its own Sync's egress stamp and the Slave's
 answer for the Sync that triggered it. It then runs a Follow_Up job on the
@@ -502,8 +506,10 @@ are sent. A Sync already waiting at the frame builder when the next trigger
 comes is kept, and a trigger that comes while a Follow_Up waits at the builder
 sends its Sync after that Follow_Up. If the egress stamp has not come back at
 the ``EGRESS_TIMEOUT``-th tick after the Sync was asked for, the exchange is
-abandoned and counts ``SYNC_EGRESS_TIMEOUT``. A role change abandons the
-port's exchange.
+abandoned and counts ``SYNC_EGRESS_TIMEOUT``. A Sync kept at the builder for
+a newer trigger is still the frame that goes out, so its time-out runs on
+from its own request and is not restarted by that trigger. A role change
+abandons the port's exchange.
 
 .. list-table::
    :header-rows: 1
@@ -737,6 +743,14 @@ job that was in flight when it came is dropped, so y stays 0 until the host
 trims again. The rest
 of the core runs on. A set of the synchronized clock by the host then gives it
 its time again.
+
+The clock registers take the clock unit's reset as it comes, without a
+synchronizer, so that the first access after its release is exact to the
+edge. A write in the cycle in which that reset asserts may take effect in
+whole, in part or not at all. A partly written ``SET_SEC_HI``, ``SET_SEC_LO``
+or ``SET_FRAC`` still holds a legal time, but ``SET_NS`` can be left at 10^9
+or more. A ``TIME_CMD`` write is therefore refused while ``SET_NS`` holds
+10^9 or more, and the host must stage the time again after such a reset.
 
 The servo sees the clock unit's reset through a two-flop synchronizer,
 because that reset can assert in any phase of the core clock. It stops
