@@ -652,6 +652,9 @@ package omp_ref_pkg;
       gcl_segment last;
       if (!gates_at(t_ns) [c]) return 0;
       if (!gate_enabled || segments.size() == 0) return OpenForever;
+
+      // Before the first list an admin state runs only to its CCT
+      if (t_ns < segments[0].start_ns) return longint'(segments[0].start_ns - t_ns);
       last  = segments[$];
       t_now = t_ns;
       forever begin

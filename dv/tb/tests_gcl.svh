@@ -1587,6 +1587,69 @@ task automatic gcl_test_guard_cct();
   gcl_check_timing($sformatf("guard_cct_%s", gcl_speed_text(gcl_speed)), from_ns, now_ns());
 endtask
 
+// First list on a port that runs none yet. An express frame ready shortly
+// before CCT must not start when it would run past the first entry's close,
+// and a short frame that ends before CCT still goes.
+task automatic gcl_test_first_list_guard();
+  gcl_entry_t main_list[$];
+  gcl_entry_t subs[16][$];
+  longint cct;
+  longint base_ns;
+  longint from_ns;
+  longint late_ns;
+  longint unsigned need_long;
+  longint unsigned need_short;
+  int unsigned long_class;
+  tb_frame long_frame;
+  tb_frame short_frame;
+  int index;
+
+  gcl_setup(gcl_speed, 8, 8'hFF);
+  long_class = (gcl_speed == Speed10G) ? 6 : 5;
+  need_long = omp_ref_pkg::min_open_ns(1500, gcl_speed);
+  need_short = omp_ref_pkg::min_open_ns(200, gcl_speed);
+
+  // Entry 0 closes classes 4 to 6
+  gcl_empty_subs(subs);
+  main_list = '{
+      omp_ref_pkg::set_gates(8'h8F, 5000),
+      omp_ref_pkg::set_gates(8'hFF, need_long + 5000)
+  };
+  gcl_load(main_list, subs, need_long + 10_000, 0);
+  from_ns = now_ns();
+  gcl_recording = 1'b1;
+  base_ns = gcl_align(now_ns() + 40_000 + longint'(need_long), 1000) + 3;
+  gcl_change(base_ns, cct);
+  if (cct != base_ns) tb_fail($sformatf("first list: CCT %0d, expected the base %0d", cct, base_ns));
+
+  // The port takes a word a cycle, so readiness follows the send
+  gcl_wait_until(cct - longint'(need_long) * 4 / 5 - (375 + 8) * longint'(ClockPeriodPs) / 1000);
+  gcl_send(long_class, 1500, long_frame);
+  gcl_wait_until(cct - longint'(need_short) * 2 - (50 + 8) * longint'(ClockPeriodPs) / 1000);
+  gcl_send(4, 200, short_frame);
+  wait_all_sent(int'((4 * need_long + 20_000) * 1000 / ClockPeriodPs));
+  gcl_recording = 1'b0;
+
+  gcl_check_frame(long_frame, 1'b1, "first_list_guard", late_ns);
+  gcl_check_frame(short_frame, 1'b1, "first_list_guard", late_ns);
+  index = gcl_seen_index(long_frame.id);
+  if (index >= 0 && seen[index].start_ns < cct)
+    tb_fail($sformatf(
+            "class %0d frame of 1500 bytes started at %0d ahead of the first list at %0d",
+            long_class,
+            seen[index].start_ns,
+            cct
+            ));
+  index = gcl_seen_index(short_frame.id);
+  if (index >= 0 && seen[index].start_ns >= cct)
+    tb_fail($sformatf(
+            "short frame that fits before the first list at %0d waited until %0d",
+            cct,
+            seen[index].start_ns
+            ));
+  gcl_check_timing($sformatf("first_list_guard_%s", gcl_speed_text(gcl_speed)), from_ns, now_ns());
+endtask
+
 // Hold carried across a config change. The new list takes over inside the
 // old list's hold and releases later, so a preemptable frame queued in the
 // hold waits for that release.
@@ -2129,6 +2192,7 @@ task automatic run_gcl_test(input string name, output bit found);
     "gcl_random_preempt": gcl_test_random(1'b1);
     "gcl_preempt_gate": gcl_test_preempt_gate();
     "gcl_guard_cct": gcl_test_guard_cct();
+    "gcl_first_list_guard": gcl_test_first_list_guard();
     "gcl_hold_cct": gcl_test_hold_cct();
     "gcl_always_open": gcl_test_always_open();
     "gcl_restart_refused": gcl_test_restart_refused();

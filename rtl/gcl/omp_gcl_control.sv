@@ -41,6 +41,7 @@ module omp_gcl_control
     input  logic                                switch_i,
     input  logic                                cct_applied_i,
     output logic                                cap_valid_o,
+    output logic                                cap_first_o,
     output omp_time_t                           cap_time_o,
     output logic                                running_o,
     input  logic          [NumClasses-1:0]      oper_gates_i,
@@ -351,7 +352,35 @@ module omp_gcl_control
   // queue, because a cut can still shorten what the queue shows.
   assign cap_valid_o = ref_ok_q && ((state_q == CfgCheck) || (state_q == CfgBase) ||
       (state_q == CfgCalc) || (state_q == CfgLimit) || ((state_q == CfgPending) && !judged_i));
-  assign cap_time_o = ref_q;
+
+  // First list cap. With no list running the admin states have no close in
+  // the queue, so their open time runs to CCT once it is known and to the
+  // reference before. A CCT four seconds or more ahead is left out, because
+  // the compact times of the scheduler cannot reach it and no frame can.
+  localparam logic [47:0] NearSeconds = 48'd3;
+
+  logic change_known;
+  logic first_cap;
+  logic [47:0] near_sec_q;
+  logic cct_near_q;
+
+  assign change_known = (state_q == CfgPending) || (state_q == CfgReached);
+  assign first_cap = ref_ok_q && !running_o &&
+      ((state_q == CfgCheck) || (state_q == CfgBase) || (state_q == CfgCalc) ||
+      (state_q == CfgLimit) || (change_known && cct_near_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      near_sec_q <= '0;
+      cct_near_q <= 1'b0;
+    end else begin
+      near_sec_q <= ptp_time_i.sec + NearSeconds;
+      cct_near_q <= cct_q.sec <= near_sec_q;
+    end
+  end
+
+  assign cap_first_o = first_cap;
+  assign cap_time_o  = (change_known && !running_o) ? cct_q : ref_q;
 
   // CCT far enough ahead for a drop: the new list's first event cannot be in
   // the scheduler yet. The sum lags the time by five cycles, which the
@@ -792,6 +821,8 @@ module omp_gcl_control
   ) && $stable(
       cct_q
   ));
+  first_cap_without_list_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cap_first_o |-> !running_o);
   late_restart_answer_dropped_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rs_state_q == RsCalc && cc_rsp_i.ready && (rs_again_q || step_i) |-> !restart_o

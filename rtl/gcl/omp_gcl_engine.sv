@@ -110,6 +110,7 @@ module omp_gcl_engine
   logic walker_switch;
   logic cct_applied;
   logic cap_valid;
+  logic cap_first;
   omp_time_t cap_time;
   logic running;
   logic [NumClasses-1:0] oper_gates;
@@ -161,6 +162,7 @@ module omp_gcl_engine
       .switch_i          (walker_switch),
       .cct_applied_i     (cct_applied),
       .cap_valid_o       (cap_valid),
+      .cap_first_o       (cap_first),
       .cap_time_o        (cap_time),
       .running_o         (running),
       .oper_gates_i      (oper_gates),
@@ -278,6 +280,7 @@ module omp_gcl_engine
       .event_i         (event_flat),
       .walk_pos_i      (walk_pos),
       .cap_valid_i     (cap_valid),
+      .cap_first_i     (cap_first),
       .cap_time_i      (cap_time),
       .cct_applied_o   (cct_applied),
       .open_o          (open),

@@ -34,6 +34,7 @@ module omp_gcl_sched
     input  omp_gcl_event_t                        event_i,
     input  omp_time_t                             walk_pos_i,
     input  logic                                  cap_valid_i,
+    input  logic                                  cap_first_i,
     input  omp_time_t                             cap_time_i,
     output logic                                  cct_applied_o,
     output logic           [NumClasses-1:0]       open_o,
@@ -480,6 +481,7 @@ module omp_gcl_sched
   ) u_open (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .gate_enable_i  (gate_enable_i),
       .flush_i        (flush_i),
       .view_zero_i    (view_zero_i),
       .rewind_i       (cut),
@@ -495,6 +497,7 @@ module omp_gcl_sched
       .pos_sec_i      (pos.sec),
       .pos_ns_i       (pos.ns),
       .cap_valid_i    (cap_valid_i),
+      .cap_first_i    (cap_first_i),
       .cap_sec_i      (cap.sec),
       .cap_ns_i       (cap.ns),
       .min_run_i      (min_run_q),

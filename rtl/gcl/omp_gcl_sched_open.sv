@@ -21,6 +21,7 @@ module omp_gcl_sched_open
 ) (
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
+    input  logic                                      gate_enable_i,
     input  logic                                      flush_i,
     input  logic                                      view_zero_i,
     input  logic                                      rewind_i,
@@ -36,6 +37,7 @@ module omp_gcl_sched_open
     input  logic [   SecWidth-1:0]                    pos_sec_i,
     input  logic [    NsWidth-1:0]                    pos_ns_i,
     input  logic                                      cap_valid_i,
+    input  logic                                      cap_first_i,
     input  logic [   SecWidth-1:0]                    cap_sec_i,
     input  logic [    NsWidth-1:0]                    cap_ns_i,
     input  logic [           31:0]                    min_run_i,
@@ -105,6 +107,7 @@ module omp_gcl_sched_open
   logic     [NumClasses-1:0] tail_open_q     [DiffStages+2];
   run_idx_t                  tail_idx_q      [DiffStages+2] [NumClasses];
   logic                      cap_valid_q     [DiffStages+1];
+  logic                      cap_first_q     [DiffStages+1];
   run_t     [NumClasses-1:0] head_end_q;
   logic     [  SecWidth-1:0] pos_sec_q;
   logic     [   NsWidth-1:0] pos_ns_q;
@@ -138,12 +141,14 @@ module omp_gcl_sched_open
       end
       for (int unsigned s = 0; s < DiffStages + 1; s++) begin
         cap_valid_q[s] <= 1'b0;
+        cap_first_q[s] <= 1'b0;
       end
     end else begin
       snapshot_valid_q[0] <= limit_valid_i && !flush_i && flush_recent_q == '0;
       head_valid_q[0] <= head_valid;
       tail_open_q[0] <= tail_open_i;
       cap_valid_q[0] <= cap_valid_i;
+      cap_first_q[0] <= cap_first_i;
       for (int unsigned c = 0; c < NumClasses; c++) begin
         head_idx_q[0][c] <= head_run[c].idx;
         tail_idx_q[0][c] <= tail_idx_i[c];
@@ -159,6 +164,7 @@ module omp_gcl_sched_open
       end
       for (int unsigned s = 1; s < DiffStages + 1; s++) begin
         cap_valid_q[s] <= cap_valid_q[s-1];
+        cap_first_q[s] <= cap_first_q[s-1];
       end
     end
   end
@@ -223,6 +229,7 @@ module omp_gcl_sched_open
   // frame, so its time reads 0 until it reaches one.
   logic [NumClasses-1:0][31:0] head_capped_q;
   logic [          31:0]       pos_capped_q;
+  logic [          31:0]       admin_capped_q;
   logic                        cap_on;
   logic                        pos_usable;
 
@@ -233,6 +240,7 @@ module omp_gcl_sched_open
     for (int unsigned c = 0; c < NumClasses; c++) begin
       head_capped_q[c] <= (cap_on && cap_left < head_left[c]) ? cap_left : head_left[c];
     end
+    admin_capped_q <= cap_first_q[DiffStages] ? cap_left : '1;
     if (!pos_usable) begin
       pos_capped_q <= '0;
     end else if (cap_on && cap_left < pos_left) begin
@@ -257,8 +265,10 @@ module omp_gcl_sched_open
       tail_match = snapshot_valid_q[Last] && !flush_i && tail_open_q[Last][c] && tail_idx_q[Last][c] == idx_next;
       if (!view_open_d_i[c]) begin
         open_ns_d[c] = '0;
-      end else if (!view_list_d_i) begin
+      end else if (!gate_enable_i) begin
         open_ns_d[c] = '1;
+      end else if (!view_list_d_i) begin
+        open_ns_d[c] = admin_capped_q;
       end else if (head_match) begin
         open_ns_d[c] = head_capped_q[c];
       end else if (tail_match) begin

@@ -57,6 +57,7 @@ module tb_gcl_sched;
   omp_gcl_event_t                        event_data = '0;
   omp_time_t                             walk_pos = '0;
   logic                                  cap_valid = 1'b0;
+  logic                                  cap_first = 1'b0;
   omp_time_t                             cap_time = '0;
   omp_speed_e                            cfg_speed = Speed10G;
   logic           [NumClasses-1:0]       cfg_idle = '1;
@@ -101,6 +102,7 @@ module tb_gcl_sched;
       .event_i         (event_data),
       .walk_pos_i      (walk_pos),
       .cap_valid_i     (cap_valid),
+      .cap_first_i     (cap_first),
       .cap_time_i      (cap_time),
       .cct_applied_o   (cct_applied),
       .open_o          (open),
@@ -137,6 +139,8 @@ module tb_gcl_sched;
   longint            cap_start_cycle;
   longint            cap_end_cycle;
   longint            cap_at_ns;
+  bit                first_cap_epoch;
+  longint            first_cap_cycle;
   int                sent;
   int                n0_next;
   int                cur;
@@ -174,6 +178,7 @@ module tb_gcl_sched;
   longint            checks_open_ns;
   longint            checks_lower;
   longint            checks_short;
+  longint            checks_first;
   int                errors;
   longint            lateness            [        4];
 
@@ -387,17 +392,38 @@ module tb_gcl_sched;
       return;
     end
 
+    view_ps = t_ps + latency_ns * PsPerNs + 2 * PeriodPs;
     list_view = list_shown;
     if (!list_view) begin
+      longint first_left_ps;
+      first_left_ps = ev_at[0] * PsPerNs - view_ps;
+      if (first_left_ps < 0) begin
+        first_left_ps = 0;
+      end
       for (int c = 0; c < NumClasses; c++) begin
-        if (open[c] !== idle_gates[c] || open_ns[c] !== (idle_gates[c] ? 32'hffff_ffff : 32'h0)) begin
+        longint got_ps;
+        got_ps = longint'(open_ns[c]) * PsPerNs;
+        if (open[c] !== idle_gates[c] || (!idle_gates[c] && open_ns[c] !== 32'h0)) begin
           fail($sformatf("idle view of class %0d: open %b, open_ns %0d", c, open[c], open_ns[c]));
+        end else if (!idle_gates[c]) begin
+          continue;
+        end else if (!first_cap_epoch) begin
+          if (open_ns[c] !== 32'hffff_ffff) begin
+            fail($sformatf("idle view of class %0d: open_ns %0d without a first list", c,
+                           open_ns[c]));
+          end
+        end else if (first_cap_cycle >= 0 && cycle >= first_cap_cycle + 8) begin
+          // Capped at the first list's CCT
+          checks_first++;
+          if (got_ps > first_left_ps || got_ps < first_left_ps - SlackPs) begin
+            fail($sformatf("idle view of class %0d: open_ns %0d with %0d ps to the first list", c,
+                           open_ns[c], first_left_ps));
+          end
         end
       end
       return;
     end
 
-    view_ps = t_ps + latency_ns * PsPerNs + 2 * PeriodPs;
     while (view_idx + 1 < num_events && ev_at[view_idx+1] * PsPerNs <= view_ps) begin
       view_idx++;
     end
@@ -644,6 +670,17 @@ module tb_gcl_sched;
         cap_valid <= 1'b0;
       end
 
+      // Cap at the first list's CCT until the list is shown
+      if (first_cap_epoch && !list_shown) begin
+        if (first_cap_cycle < 0) begin
+          first_cap_cycle = cycle;
+        end
+        cap_first <= 1'b1;
+        cap_time  <= ns_to_time(ev_at[0]);
+      end else begin
+        cap_first <= 1'b0;
+      end
+
       // Offer the next event, nothing in the flush cycle and the one before
       walker_idle = 1'b1;
       if ((flush_done && cycle <= last_flush_cycle) || cut_phase == 1 || cut_phase == 2 ||
@@ -693,6 +730,7 @@ module tb_gcl_sched;
       flush <= 1'b0;
       event_valid <= 1'b0;
       cap_valid <= 1'b0;
+      cap_first <= 1'b0;
       gate_enable <= 1'b1;
       running <= 1'b0;
       walk_pos <= ns_to_time(pos_ns);
@@ -816,7 +854,9 @@ module tb_gcl_sched;
     end
     abort_cycle = (kind == EpochNormal && $urandom_range(3) == 0) ?
         cycle + $urandom_range(20_000, 200_000) : -1;
-    if (kind != EpochFar && $urandom_range(1) == 0) begin
+    first_cap_epoch = $urandom_range(1);
+    first_cap_cycle = -1;
+    if (kind != EpochFar && !first_cap_epoch && $urandom_range(1) == 0) begin
       cap_start_cycle = cycle + 4000 + $urandom_range(0, 40_000);
       cap_end_cycle   = cap_start_cycle + $urandom_range(500, 6000);
     end else begin
@@ -825,9 +865,9 @@ module tb_gcl_sched;
     end
 
     $display(
-        "epoch: %s latency %0d ns, %s, %0d events, horizon %0d ns, flush %0d, disable %0d, cap %0d, abort %0d",
+        "epoch: %s latency %0d ns, %s, %0d events, horizon %0d ns, flush %0d, disable %0d, cap %0d, first cap %0d, abort %0d",
         kind.name(), latency, link_speed.name(), count, horizon_ns, flush_gap, disable_start_cycle,
-        cap_start_cycle, abort_cycle);
+        cap_start_cycle, first_cap_epoch, abort_cycle);
 
     reset_req = 1'b0;
     repeat (8) @(posedge clk);
@@ -877,6 +917,7 @@ module tb_gcl_sched;
     checks_open_ns = 0;
     checks_lower = 0;
     checks_short = 0;
+    checks_first = 0;
     lateness = '{default: 0};
     latency_ns = 0;
     pos_ns = 0;
@@ -895,10 +936,14 @@ module tb_gcl_sched;
     run_epoch(EpochFar, latencies[(rotate+2)%3], speeds[(rotate+2)%3]);
 
     $display(
-        "checks: %0d wire, %0d open_ns (%0d lower bounds, %0d short runs), %0d cuts, %0d into the prefetch",
-        checks_wire, checks_open_ns, checks_lower, checks_short, cuts_done, cuts_in_slots);
+        "checks: %0d wire, %0d open_ns (%0d lower bounds, %0d short runs, %0d before the first list), %0d cuts, %0d into the prefetch",
+        checks_wire, checks_open_ns, checks_lower, checks_short, checks_first, cuts_done,
+        cuts_in_slots);
     if (cuts_done == 0) begin
       fail("no cut was made");
+    end
+    if (checks_first == 0) begin
+      fail("no open time was checked against a first list");
     end
     $display("wire changes 0, 1, 2 and 3 or more cycles after the earliest cycle: %0d %0d %0d %0d",
              lateness[0], lateness[1], lateness[2], lateness[3]);

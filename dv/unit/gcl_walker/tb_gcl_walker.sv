@@ -84,6 +84,7 @@ module tb_gcl_walker;
   logic walker_switch, walker_running;
   logic cct_applied;
   logic cap_valid;
+  logic cap_first;
   omp_time_t cap_time;
   logic running;
   omp_gcl_info_t info;
@@ -161,6 +162,7 @@ module tb_gcl_walker;
       .switch_i          (walker_switch),
       .cct_applied_i     (cct_applied),
       .cap_valid_o       (cap_valid),
+      .cap_first_o       (cap_first),
       .cap_time_o        (cap_time),
       .running_o         (running),
       .oper_gates_i      ('0),
@@ -394,6 +396,24 @@ module tb_gcl_walker;
           min_lead = lead;
         end
         events_checked++;
+      end
+    end
+  end
+
+  // First list cap: only with no list running, at CCT once it is known
+  int unsigned first_caps;
+
+  always @(posedge clk) begin
+    if (rst_n && cap_first) begin
+      first_caps++;
+      if (running) begin
+        $error("first list cap with a list running");
+        errors++;
+      end
+      if (pend_valid && cap_time != info.config_change_time) begin
+        $error("first list cap at %0d, CCT %0d", to_ns(cap_time),
+               to_ns(info.config_change_time));
+        errors++;
       end
     end
   end
@@ -947,8 +967,12 @@ module tb_gcl_walker;
       $error("only %0d events checked", events_checked);
       errors++;
     end
-    $display("%0d events checked, %0d refusals, %0d changes, %0d cycles", events_checked,
-             refusals_seen, changes_seen, cycles);
+    $display("%0d events checked, %0d refusals, %0d changes, %0d cycles, %0d with a first list cap",
+             events_checked, refusals_seen, changes_seen, cycles, first_caps);
+    if (first_caps == 0) begin
+      $error("no first list cap seen");
+      errors++;
+    end
     wait (restart_done);
     errors += restart_errors;
     if (errors == 0) begin
