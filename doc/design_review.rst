@@ -393,3 +393,18 @@ runs outside CI. A ``make`` target in a row names its own run.
        and plain controls instead, and the routed netlist is proved against
        the synthesized one register by register
      - ``make equiv``
+   * - An express frame that started shortly before the first list's CCT,
+       with no list running, ran past the first entry's close (74 words of
+       a 1500-byte class 6 frame at 10 Gb/s in ``gcl_first_list_guard_10g``),
+       because the open time of an admin gate read all ones until the list
+       was shown
+     - serious
+     - With no list running, the open time of an open admin gate is capped
+       at the reference while the change is checked and computed, and at
+       CCT once it is pending. The specification gives the cap of a config
+       change with and without a running list
+     - ``gcl_first_list_guard_10g``, ``gcl_first_list_guard_1g`` (a
+       1500-byte frame ready 1.0 us and 10 us before CCT, and a 200-byte
+       frame that still fits, failing on the earlier RTL),
+       ``unit-gcl_sched`` (every open time before a first list against its
+       CCT), ``unit-gcl_walker`` (the cap only with no list running, at CCT)

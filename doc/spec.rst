@@ -529,6 +529,24 @@ for up to five cycles at the start of a run that follows the previous run by
 less than 20 ns, and while a run whose end is not yet queued is shorter than
 a minimum frame.
 
+A config change caps the open times, because the queue does not yet show
+where the change will close a gate. While the change is checked and its CCT
+computed, and until the walker has judged it against the queue, no open time
+reaches past *R* + ``ConfigChangeMarginNs``. With a list running the queue
+then holds the old list cut at CCT and the new list behind it, and the open
+times are exact again.
+
+With no list running (before the first list, or after a list has stopped)
+the gates stand at ``ADMIN_GATE_STATES`` and the queue holds nothing before
+CCT. The open time of an open admin gate is then capped at *R* +
+``ConfigChangeMarginNs`` while the change is checked and computed, and at
+CCT once it is pending, also for a gate that the first entry keeps open.
+Without a change, after a refusal or a withdrawal, and while CCT lies four
+seconds or more ahead, it reads all ones. For example, at 10 Gb/s a
+1500-byte frame needs 1232 ns. If it is ready 1.0 us before the first list's
+CCT it waits until the new list opens its gate, while a 200-byte frame
+(192 ns) still starts before CCT.
+
 Config change calculator
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
