@@ -21,7 +21,8 @@ module omp_ts_regs_port
     input  omp_ts_pd_evt_t                       pd_evt_i,
     input  omp_ts_rx_evt_t                       rx_evt_i,
     input  omp_ts_tx_evt_t                       tx_evt_i,
-    input  omp_ts_tx_msg_evt_t                   tx_msg_evt_i
+    input  omp_ts_tx_msg_evt_t                   tx_msg_evt_i,
+    input  omp_ts_sync_evt_t                     sync_evt_i
 );
 
   // Word indices
@@ -36,7 +37,7 @@ module omp_ts_regs_port
   localparam logic [IndexWidth-1:0] IdxLinkDelayHi = 6'h08;
   localparam logic [IndexWidth-1:0] IdxCounters = 6'h20;
 
-  localparam int unsigned NumCounters = 22;
+  localparam int unsigned NumCounters = 27;
   localparam int unsigned DelayWidth = $bits(pdelay_info_i.mean_link_delay);
   localparam int unsigned DelayHiWidth = DelayWidth - DataWidth;
   localparam int unsigned MacHiWidth = 16;
@@ -75,6 +76,12 @@ module omp_ts_regs_port
   logic [NumCounters-1:0] counter_events;
   logic [NumCounters-1:0] counter_clear;
   logic [NumCounters-1:0][DataWidth-1:0] counts;
+
+  // The counter read indexes a full power of two, so no read passes the end
+  localparam int unsigned CounterSlots = 32;
+  logic [CounterSlots-1:0][DataWidth-1:0] count_slots;
+
+  assign count_slots = {{(CounterSlots - NumCounters) {DataWidth'(0)}}, counts};
 
   // Value checks
   assign port_ctrl_write = port_ctrl_reg_t'(wdata_i & PortCtrlMask);
@@ -119,6 +126,11 @@ module omp_ts_regs_port
   // Counters in offset order
   always_comb begin
     counter_events = {
+      sync_evt_i.job_error,
+      sync_evt_i.egress_timeout,
+      sync_evt_i.sync_timeout,
+      sync_evt_i.fu_timeout,
+      sync_evt_i.fu_no_match,
       pd_evt_i.bad_correction,
       pd_evt_i.egress_timeout,
       pd_evt_i.nrr_range,
@@ -185,7 +197,8 @@ module omp_ts_regs_port
       IdxLinkDelayHi:
       rdata_o = DataWidth'(delay_latched_q ? delay_hi_q :
                                              pdelay_info_i.mean_link_delay[DelayWidth-1:DataWidth]);
-      [IdxCounters : IdxCounters + IndexWidth'(NumCounters - 1)]: rdata_o = counts[index_i[4:0]];
+      [IdxCounters : IdxCounters + IndexWidth'(NumCounters - 1)]:
+      rdata_o = count_slots[index_i[4:0]];
       default: hit_o = 1'b0;
     endcase
   end
