@@ -763,7 +763,7 @@ file list gives the same frames, counters and times as the netlist.
        145 reach the fabric
      - 80 to 83 us
      - 10 to 20 s
-     - 80 to 90 s
+     - 72 to 90 s
    * - ``sys_all_1g``
      - 60 transmitted, about 90 received
      - 335 us
@@ -808,8 +808,9 @@ reduced sizes or unit by unit, because a run completes in under an hour on
 four threads. The RAM macros stand in columns along the bottom and top
 edges of the core, and the pins are on the left and right edges. The first
 two runs below were made on the RTL before the receive-side and timing
-changes of release 1.0, the third on its final RTL and the fourth on the
-current RTL, after the stream gate changes.
+changes of release 1.0, the third on its final RTL, the fourth after the
+stream gate changes and the fifth on the current RTL, with the guard band
+ahead of the first gate list.
 
 .. list-table::
    :header-rows: 1
@@ -842,10 +843,19 @@ current RTL, after the stream gate changes.
      - +47.7 ps
      - +855.7 ps
      - +16.0 ps
-   * - Fourth, the current RTL (29 min on four threads, loaded machine)
+   * - Fourth, after the stream gate changes (29 min on four threads,
+       loaded machine)
      - 0
      - 0
      - +209.1 ps
      - +44.3 ps
      - +837.5 ps
      - +16.9 ps
+   * - Fifth, the current RTL (36 min on two threads after 2 min of
+       synthesis, loaded machine)
+     - 0
+     - 0
+     - +202.5 ps
+     - +43.0 ps
+     - +830.9 ps
+     - +18.3 ps

@@ -10,11 +10,13 @@ into express frames and reassembled preemptable frames, identified as
 streams, filtered by IEEE 802.1Qci stream filters and stream gates, passed
 through IEEE 802.1CB vector recovery and handed to the fabric.
 
-This is release 1.0 with later changes to the stream gates. The synthesis,
-layout, equivalence, gate-level and reset figures below were measured on the
-current RTL. The other figures were measured on the RTL of release 1.0 and
-have not been taken again as a whole. The known issues at the end list what
-the port does not do or has not shown.
+This is release 1.0 with later changes to the stream gates and to the guard
+band ahead of the first gate list. The synthesis, layout, gate-level and
+reset figures below were measured on the current RTL, and the equivalence
+check was run on it without a decided answer in its first link. The other
+figures were measured on the RTL of release 1.0 and have not been taken again
+as a whole. The known issues at the end list what the port does not do or has
+not shown.
 
 ```
  fabric ─► frer_gen ─► eq_mgr ══ 32 KB SRAM ══► tx_sel ─► mm_tx ─► xgmii_enc ─► XGMII TX
@@ -61,10 +63,12 @@ listed in `tools/README.rst`.
 - Gate list engine: two list banks of 1024 entries, main list and sixteen
   sub-lists with calls repeated up to 255 times, validation at config change,
   a walker at one event every two cycles, an event queue of 1024 events,
-  per-class open runs, apply timing with the egress latency, bank swap and
-  copy-back, a pending change that a new ConfigChange replaces or an admin
-  bank write withdraws, and a restart that the calculator refuses stopping
-  the list at the admin gate states with a config error.
+  per-class open runs, open times capped while a change is computed and,
+  with no list running, at the first list's ConfigChangeTime, apply timing
+  with the egress latency, bank swap and copy-back, a pending change that a
+  new ConfigChange replaces or an admin bank write withdraws, and a restart
+  that the calculator refuses stopping the list at the admin gate states
+  with a config error.
 - Config change calculator: ConfigChangeTime by a 64-by-32 restoring
   division, and the restart rule for a base later than the reference, shared
   by the gate list engine and the stream gates.
@@ -106,11 +110,11 @@ names the target that measured it.
 | Express start under preemptable load | within the reference model's bound | 40 to 100 cycles at 10 Gb/s (bound 101 to 183), 138 to 442 at 2.5 Gb/s (bound 341 to 669), 325 to 1128 at 1 Gb/s (bound 822 to 1641) (`make test`) |
 | Express start on an idle link | 20 cycles from the head of the queue | 7 cycles at 10 Gb/s and 4 at 2.5 and 1 Gb/s (`tx_single_*`, `make test`) |
 | Stream gate and FRER decision | within 12 cycles of the R-tag's last byte | 11 cycles at 10, 2.5 and 1 Gb/s, for express and preemptable frames, with and without a C-tag (`cls_latency_*`, `make test`) |
-| Clock | 533 MHz (1876 ps) in ASAP7 | worst setup slack +60.3 ps at the slow corner with no negative slack, 316,887 cells and 20 RAM macros (`make synth`) |
-| Layout | every net routed, no router DRC violation, no negative setup or hold slack at both corners | whole port at full size on a 560 um square die at 31% utilization: 0 unrouted nets of 354,797, 0 router violations, setup +209.1 ps (slow) and +837.5 ps (fast), hold +44.3 ps (slow) and +16.9 ps (fast), a minimum and a maximum delay on every port (`make pnr`) |
-| Equivalence | routed netlist proved equal to its RTL | proved from reset in two links, each with a decided answer: the synthesized netlist that layout read against the RTL (767 s, 9.0 GB) and the routed netlist against that netlist, register by register (39 s) (`make equiv`). The direct proof of the routed netlist against the RTL (`make equiv-rtl`) passed on release 1.0 and was not run on this netlist |
-| Gate-level test | the synthesized port passes a top-level test with frames both ways, the gate list, preemption and the classifier | `sys_all_10g` passes on the netlist that was laid out, 80 us simulated (`make gls`) |
-| Reset from an unknown state | every control output known from the first cycle after reset | every listed control output known in each of the 2,000 cycles after reset, 36,495 of 77,809 flops still unknown then, 379 of them among the 39,404 flops with a reset (`make reset-x`) |
+| Clock | 533 MHz (1876 ps) in ASAP7 | worst setup slack +61.3 ps at the slow corner with no negative slack, 317,418 cells and 20 RAM macros (synthesis step of `make pnr`) |
+| Layout | every net routed, no router DRC violation, no negative setup or hold slack at both corners | whole port at full size on a 560 um square die at 31% utilization: 0 unrouted nets of 355,087, 0 router violations, setup +202.5 ps (slow) and +830.9 ps (fast), hold +43.0 ps (slow) and +18.3 ps (fast), a minimum and a maximum delay on every port (`make pnr`) |
+| Equivalence | routed netlist proved equal to its RTL | not shown on the current RTL. The first link, the synthesized netlist that layout read against the RTL, ended without an answer (exit 2, which fails) when its 5,400 s budget ran out, peak 3.7 GB, on a machine at a load average between 9 and 51 on 8 cores (`make equiv`). The second link, the routed netlist against that netlist register by register, was proved in 69 s (`make equiv-routed`). Both links passed on the RTL with the stream gate changes (767 s and 9.0 GB, and 39 s) |
+| Gate-level test | the synthesized port passes a top-level test with frames both ways, the gate list, preemption and the classifier | `sys_all_10g` passes on the netlist that was laid out, 80 us simulated in 72 s (`make gls`) |
+| Reset from an unknown state | every control output known from the first cycle after reset | every listed control output known in each of the 2,000 cycles after reset, 36,495 of 77,893 flops still unknown then, 379 of them among the 39,456 flops with a reset (`make reset-x`) |
 | Proofs | the four properties proved, or bounded past their covers | recovery unbounded (k-induction), reassembly, gate and express wait bounded at depths 33, 33 and 38, past their covers' steps 32, 32 and 37; four planted bugs each caught (`make formal`) |
 | Coverage | 90% of lines and branches, every cover point hit | 98.4% of lines and 96.8% of branches of `rtl/` with no exclusions, 135 of 135 cover point bins hit, over 195 top-level tests and 58 unit seeds that all pass under Verilator (`make coverage`) |
 | CI | within about 150 core-minutes | 23.4 minutes on 8 cores and 139 core-minutes of user and system time (`.ci/run` on a fresh clone) |
@@ -149,7 +153,7 @@ names the target that measured it.
   low from time zero, so when it starts low there is no falling edge and the
   asynchronous resets act only at the first rising clock edge. The Verilator
   runs therefore start from zero.
-- After reset from an unknown state, 379 of the 39,404 flops with a reset
+- After reset from an unknown state, 379 of the 39,456 flops with a reset
   take an unknown value again within 2,000 cycles, because they load from
   storage that no reset clears: the gate list scheduler's head index (352)
   and run reach (3), a stream filter's oversize handle (14), the egress open
@@ -168,6 +172,11 @@ names the target that measured it.
   reset synchronizer (`tools/README.rst`). A fault planted in the
   synthesized netlist made that link end without an answer (exit 2, which
   fails) rather than with a counterexample, after 88 minutes.
+- On the current RTL that first link also ended without an answer when its
+  budget ran out, so the netlist that was laid out has not been proved equal
+  to the RTL. A difference cannot be told from a slow search here, because
+  the machine was heavily loaded during the run. It has to be run again on a
+  quiet machine, or with a larger `EQ_WALL_S`.
 - Mutant M31 (a stream gate instance leaving reset as running) is waived: the
   disable rule clears it at the first clock edge, before anything reads it.
   The other survivors (M04, M06, M10, M12) pass only through a proof record
