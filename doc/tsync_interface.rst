@@ -200,6 +200,9 @@ PREADY.
 * Counters are 32 bits, read only, and stop at 0xFFFFFFFF. A write of any
   value clears a counter. An event in the first access cycle of the clearing
   write is counted, so the counter then reads 1.
+* A port counter includes an event from the second edge after the event's
+  cycle. A read whose first access cycle directly follows the event does not
+  show it yet.
 * ``IRQ_STATUS`` bits are set by their events and cleared by writing 1. An
   event in the first access cycle of the clearing write leaves the bit set.
 * A read of the low word of ``SYNC_INC``, ``RATE``, ``OFFSET``,
@@ -720,7 +723,8 @@ Port counters
    * - 21
      - 0xD4
      - ``PD_BAD_CORRECTION``
-     - Responses dropped for a correctionField out of range
+     - Responses dropped for a correctionField out of range or a timestamp's
+       nanoseconds of 10^9 or more
    * - 22
      - 0xD8
      - ``SYNC_FU_NO_MATCH``

@@ -27,23 +27,33 @@ synth-%: | $(BUILD)
 
 # The time synchronization core has no macros, so its macro list is empty.
 # TS_SYNTH_TOP and TS_SYNTH_F can name a wrapper that sets another CFG.
-TS_SYN_BUILD  = $(BUILD)/synth_tsync
-TS_SYNTH_TOP ?= omp_tsync
-TS_SYNTH_F   ?= $(TS_RTL_F)
-TS_SYNTH_SDC  = syn/omp_tsync.sdc
-TS_REPORTS    = results cells memories estimate paths ends design_rules summary
+# TS_SYNTH_WRAP_F lists a wrapper's own files, which are read after
+# TS_SYNTH_F, and synth-tsync-eight takes the core at eight ports that way.
+TS_SYN_BUILD    = $(BUILD)/synth_tsync
+TS_SYNTH_TOP   ?= omp_tsync
+TS_SYNTH_F     ?= $(TS_RTL_F)
+TS_SYNTH_WRAP_F ?=
+TS_SYNTH_SDC    = syn/omp_tsync.sdc
+TS_REPORTS      = results cells memories estimate paths ends design_rules summary
 
-.PHONY: synth-tsync
+.PHONY: synth-tsync synth-tsync-eight
 synth-tsync: | $(BUILD)
 	@dir=$(TS_SYN_BUILD)/$(TS_SYNTH_TOP); rm -rf $$dir; mkdir -p $$dir; rc=0; \
-	gatesyn tools/synth.tcl $(TS_SYNTH_TOP) $(TS_SYNTH_F) /dev/null $(TS_SYNTH_SDC) $$dir \
+	cat $(TS_SYNTH_F) $(TS_SYNTH_WRAP_F) > $$dir/files.f; start=$$(date +%s); \
+	gatesyn tools/synth.tcl $(TS_SYNTH_TOP) $$dir/files.f /dev/null $(TS_SYNTH_SDC) $$dir \
 	  > $$dir/synth.log 2>&1 || { tail -n 20 $$dir/synth.log; rc=1; }; \
+	echo "$$(( $$(date +%s) - start )) s" > $$dir/time.txt; \
 	grep "FLOW-040" $$dir/synth.log || rc=1; \
 	for report in $(TS_REPORTS); do \
 	  test -s $$dir/$$report.txt || { echo "missing report $$dir/$$report.txt"; rc=1; }; done; \
 	for line in "standard cells" "worst setup slack"; do \
 	  grep "^$$line " $$dir/summary.txt 2>/dev/null || { echo "no $$line in the summary"; rc=1; }; done; \
+	echo "registers $$(awk '$$1 == "registers" {print $$2}' $$dir/results.txt), run time $$(cat $$dir/time.txt)"; \
 	exit $$rc
+
+synth-tsync-eight:
+	$(MAKE) --no-print-directory synth-tsync TS_SYNTH_TOP=omp_tsync_eight_ports \
+	  TS_SYNTH_WRAP_F=syn/omp_tsync_eight_ports.f
 
 # The netlist of the whole port as a file, for the gate-level runs
 SYNTH_NETLIST = $(SYN_BUILD)/$(SYNTH_TOP)/$(SYNTH_TOP).v
@@ -72,6 +82,35 @@ pnr: synth-$(PNR_TOP)
 	$(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/signoff.tcl) > $(PNR_WORK)/$(PNR_TOP).signoff.log 2>&1
 	@cat $(PNR_REPORTS)/signoff.txt
 	@grep -q "^result pass" $(PNR_REPORTS)/signoff.txt
+
+# Layout of the time synchronization core, with its own settings in
+# syn/config_tsync.mk and the port's hooks and sign-off script. The core is
+# laid out whole at its default four ports.
+TS_PNR_THREADS ?= 3
+TS_PNR_WORK     = $(abspath $(BUILD))/pnr_tsync
+TS_PNR_RESULTS  = $(TS_PNR_WORK)/results/asap7/$(TS_SYNTH_TOP)/base
+TS_PNR_REPORTS  = $(TS_PNR_WORK)/reports/asap7/$(TS_SYNTH_TOP)/base
+TS_PNR_LOGS     = $(TS_PNR_WORK)/logs/asap7/$(TS_SYNTH_TOP)/base
+
+TS_PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config_tsync.mk) \
+  DESIGN_NAME=$(TS_SYNTH_TOP) WORK_HOME=$(TS_PNR_WORK) FLOW_HOME=$(FLOW_HOME) \
+  TS_SYN_BUILD=$(abspath $(TS_SYN_BUILD)) OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(TS_PNR_THREADS)
+
+.PHONY: pnr-tsync
+pnr-tsync: synth-tsync
+	rm -rf $(TS_PNR_RESULTS) $(TS_PNR_REPORTS) $(TS_PNR_LOGS) $(TS_PNR_WORK)/objects/asap7/$(TS_SYNTH_TOP)
+	mkdir -p $(TS_PNR_RESULTS)
+	cp $(TS_SYN_BUILD)/$(TS_SYNTH_TOP)/$(TS_SYNTH_TOP).v $(TS_PNR_RESULTS)/1_2_yosys.v
+	cp $(TS_SYNTH_SDC) $(TS_PNR_RESULTS)/1_2_yosys.sdc
+	@start=$$(date +%s); \
+	$(TS_PNR_FLOW) -o $(TS_PNR_RESULTS)/1_2_yosys.v -o $(TS_PNR_RESULTS)/1_2_yosys.sdc finish \
+	  > $(TS_PNR_WORK)/$(TS_SYNTH_TOP).log 2>&1; rc=$$?; \
+	echo "$$(( $$(date +%s) - start )) s" > $(TS_PNR_WORK)/$(TS_SYNTH_TOP).time.txt; \
+	if [ $$rc -ne 0 ]; then tail -n 30 $(TS_PNR_WORK)/$(TS_SYNTH_TOP).log; exit 1; fi
+	$(TS_PNR_FLOW) run RUN_SCRIPT=$(abspath syn/signoff.tcl) > $(TS_PNR_WORK)/$(TS_SYNTH_TOP).signoff.log 2>&1
+	@cat $(TS_PNR_REPORTS)/signoff.txt
+	@echo "layout run time $$(cat $(TS_PNR_WORK)/$(TS_SYNTH_TOP).time.txt)"
+	@grep -q "^result pass" $(TS_PNR_REPORTS)/signoff.txt
 
 # Gate-level simulation of the synthesized port with the kit's cell models,
 # zero delay. The testbench's probes and binds into the RTL hierarchy
@@ -130,12 +169,16 @@ reset-x: $(SYNTH_NETLIST)
 # runs out of budget. controls: plain takes its place and makes the checker
 # show that clocks run through buffers and clock gates alone and that every
 # clear comes from rst_n or the synchronizer.
+#
+# EQ_RESET lists the reset inputs, each held low for the job's reset cycles.
 EQ_WORK    = $(abspath $(BUILD))/equiv/$(PNR_TOP)
 EQ_NETLIST ?= $(PNR_RESULTS)/6_final.v
 EQ_STAGES  = $(SYN_BUILD)/$(PNR_TOP)/stages
-EQ_MACROS  = $(foreach model,$(shell cat $(MACRO_F)),$(ASAP7)/lib/NLDM/$(basename $(notdir $(model))).lib)
+EQ_RTL_F  ?= $(RTL_F)
+EQ_MACRO_F ?= $(MACRO_F)
+EQ_MACROS  = $(foreach model,$(shell cat $(EQ_MACRO_F)),$(ASAP7)/lib/NLDM/$(basename $(notdir $(model))).lib)
 EQ_CELLS   = $(foreach kind,AO INVBUF OA SEQ SIMPLE,$(wildcard $(ASAP7)/lib/NLDM/asap7sc7p5t_$(kind)_RVT_SS_nldm_*.lib*))
-EQ_RTL     = $(shell cat $(RTL_F))
+EQ_RTL     = $(shell cat $(EQ_RTL_F))
 EQ_CLOCK  ?= clk
 EQ_RESET  ?= rst_n
 EQ_WALL_S ?= 5400
@@ -150,8 +193,9 @@ eq_libs = rm -rf $(1) && mkdir -p $(1)/in/lib && \
 # Fills the template $(2) in the working folder $(1), then adds a line for
 # each key=value of $(3)
 eq_job = cd $(1) && libs=$$(ls in/lib/*.lib | sed "s/.*/'&'/" | paste -s -d, -) && \
+  resets=$$(printf '%s: 0, ' $(EQ_RESET) | sed 's/, $$//') && \
   sed -e "s/@TOP@/$(PNR_TOP)/g" -e "s|@LIBS@|$$libs|" -e "s/@CLOCK@/$(EQ_CLOCK)/" \
-    -e "s/@RESET@/$(EQ_RESET)/" -e "s/@WALL_S@/$(EQ_WALL_S)/" -e "s/@THREADS@/$(EQ_THREADS)/" \
+    -e "s/@RESET@/$$resets/" -e "s/@WALL_S@/$(EQ_WALL_S)/" -e "s/@THREADS@/$(EQ_THREADS)/" \
     $(abspath $(2)) > job.yaml && \
   for key in $(3); do echo "$$key" | sed "s/=/: /" >> job.yaml; done
 
@@ -189,6 +233,8 @@ equiv-rtl:
 # link proved.
 EQ_SYNTH_WORK  = $(abspath $(BUILD))/equiv/$(PNR_TOP)_synth
 EQ_ROUTED_WORK = $(abspath $(BUILD))/equiv/$(PNR_TOP)_routed
+EQ_SYNTH_NETLIST ?= $(SYNTH_NETLIST)
+EQ_ROUTED ?= $(PNR_RESULTS)/6_final.v
 
 equiv:
 	$(MAKE) --no-print-directory equiv-synth
@@ -196,14 +242,14 @@ equiv:
 	cmp $(EQ_SYNTH_WORK)/in/net.v $(EQ_ROUTED_WORK)/in/synth.v
 
 equiv-synth:
-	$(MAKE) --no-print-directory equiv-rtl EQ_NETLIST=$(SYNTH_NETLIST) EQ_WORK=$(EQ_SYNTH_WORK)
+	$(MAKE) --no-print-directory equiv-rtl EQ_NETLIST=$(EQ_SYNTH_NETLIST) EQ_WORK=$(EQ_SYNTH_WORK)
 
 equiv-routed:
-	test -f $(PNR_RESULTS)/6_final.v
-	cmp $(SYNTH_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
+	test -f $(EQ_ROUTED)
+	cmp $(EQ_SYNTH_NETLIST) $(dir $(EQ_ROUTED))1_2_yosys.v
 	$(call eq_libs,$(EQ_ROUTED_WORK))
-	cp $(SYNTH_NETLIST) $(EQ_ROUTED_WORK)/in/synth.v
-	cp $(PNR_RESULTS)/6_final.v $(EQ_ROUTED_WORK)/in/routed.v
+	cp $(EQ_SYNTH_NETLIST) $(EQ_ROUTED_WORK)/in/synth.v
+	cp $(EQ_ROUTED) $(EQ_ROUTED_WORK)/in/routed.v
 	@$(call eq_job,$(EQ_ROUTED_WORK),tools/equiv_routed.yaml,)
 	$(call eq_run,$(EQ_ROUTED_WORK),$(PNR_TOP) routed)
 
@@ -223,5 +269,75 @@ equiv-unit-%: | $(BUILD)
 	$(call synth_run,$*) || echo "$*: synthesis checks failed, see $(SYN_BUILD)/$*/synth.log"
 	$(MAKE) --no-print-directory equiv-rtl PNR_TOP=$* EQ_NETLIST=$(SYN_BUILD)/$*/$*.v \
 	  EQ_CLOCK=clk_i EQ_RESET=rst_ni EQ_KEYS= EQ_THREADS=2 EQ_WALL_S=1500
+
+# Sign-off of the time synchronization core beyond layout, on the netlist
+# that synth-tsync wrote and pnr-tsync read
+TS_NETLIST = $(TS_SYN_BUILD)/$(TS_SYNTH_TOP)/$(TS_SYNTH_TOP).v
+
+$(TS_NETLIST): $(shell cat $(TS_RTL_F)) $(TS_RTL_F) $(TS_SYNTH_SDC) tools/synth.tcl
+	$(MAKE) --no-print-directory synth-tsync
+
+# Equivalence in the port's two links, with both resets held. Each reset
+# reaches its registers through a synchronizer flop, as the port's does, so
+# the first link keeps the port's keys.
+TS_EQ_VARS = PNR_TOP=$(TS_SYNTH_TOP) EQ_RTL_F=$(TS_RTL_F) EQ_MACRO_F=/dev/null \
+  EQ_STAGES=$(TS_SYN_BUILD)/$(TS_SYNTH_TOP)/stages EQ_RESET="rst_n time_rst_n" \
+  EQ_SYNTH_NETLIST=$(TS_NETLIST) EQ_ROUTED=$(TS_PNR_RESULTS)/6_final.v
+
+.PHONY: equiv-tsync equiv-tsync-synth equiv-tsync-routed gls-tsync reset-x-tsync
+equiv-tsync:
+	$(MAKE) --no-print-directory equiv $(TS_EQ_VARS)
+
+equiv-tsync-synth:
+	$(MAKE) --no-print-directory equiv-synth $(TS_EQ_VARS)
+
+equiv-tsync-routed:
+	$(MAKE) --no-print-directory equiv-routed $(TS_EQ_VARS)
+
+# Gate-level test: the netlist stands in for every core of tb_tsync, which
+# is built at the default four ports to match it. The checkers that the
+# testbench binds into the RTL hierarchy are left out.
+TS_GLS_BUILD    = $(BUILD)/gls_tsync
+TS_GLS_TESTS   ?= sync_lock_offsets_below
+TS_GLS_ARGS    ?=
+TS_GLS_TIMEOUT ?= 10800
+TS_GLS_TB_DROP  = dv/formal/%
+TS_GLS_FLAGS    = -nospecify rtl/common/omp_pkg.sv rtl/tsync/omp_ts_pkg.sv $(TS_NETLIST) $(GLS_CELLS) \
+  +define+TS_TB_NETLIST +define+TS_TB_PORTS=4
+
+gls-tsync: $(addprefix gls-tsync-,$(TS_GLS_TESTS))
+
+gls-tsync-%: $(TS_NETLIST)
+	@mkdir -p $(TS_GLS_BUILD)/$*
+	@printf '%s\n' $(filter-out $(TS_GLS_TB_DROP),$(shell cat dv/tsync/tb_files.f)) > $(TS_GLS_BUILD)/$*/tb_files.f
+	@line="$$($(call ts_top_line,$*))"; dir=$(TS_GLS_BUILD)/$*; \
+	test -n "$$line" || { echo "no test $* in dv/tests/tsync"; exit 1; }; \
+	seed=$$(echo "$$line" | awk '{print $$2}'); \
+	plusargs=$$(echo "$$line" | awk '{for (i = 3; i <= NF; i++) printf "%s ", $$i}'); \
+	echo "gate-level $* seed $$seed $(TS_GLS_ARGS) $$plusargs"; \
+	/usr/bin/time -f "%e s, peak %M kB" -o $$dir/usage.txt \
+	  timeout $(TS_GLS_TIMEOUT) $(SIM) $(TS_SIM_FLAGS) $(TS_GLS_FLAGS) -f $$dir/tb_files.f --top tb_tsync \
+	  --seed $$seed +TEST=$* $(TS_GLS_ARGS) $$plusargs > $$dir/sim.log 2>&1; \
+	rc=$$?; \
+	if [ $$rc -eq 0 ] && grep -q "^TEST PASSED" $$dir/sim.log; then \
+	  echo "PASS gate-level $* ($$(tail -n 1 $$dir/usage.txt))"; \
+	else echo "FAIL gate-level $* exit $$rc ($$(tail -n 1 $$dir/usage.txt), $$dir/sim.log)"; \
+	  tail -n 20 $$dir/sim.log; exit 1; fi
+
+# Reset from unknown state with both resets, probes written as for the port
+TS_RESET_X_BUILD = $(TS_GLS_BUILD)/reset_x
+
+reset-x-tsync: $(TS_NETLIST)
+	@mkdir -p $(TS_RESET_X_BUILD)
+	awk -f dv/gls/flop_probes.awk $(TS_NETLIST) > $(TS_RESET_X_BUILD)/reset_x_flops.svh
+	@dir=$(TS_RESET_X_BUILD); \
+	/usr/bin/time -f "%e s, peak %M kB" -o $$dir/usage.txt \
+	  $(SIM) $(SIM_FLAGS) -nospecify rtl/common/omp_pkg.sv rtl/tsync/omp_ts_pkg.sv $(TS_NETLIST) $(GLS_CELLS) \
+	  +incdir+$$dir dv/gls/tb_tsync_reset_x.sv --top tb_tsync_reset_x --seed 1 \
+	  +FLOPS=$$dir/x_flops.txt > $$dir/sim.log 2>&1; \
+	rc=$$?; echo "exit $$rc, $$(tail -n 1 $$dir/usage.txt)"; \
+	grep "flops still unknown" $$dir/sim.log; \
+	if [ $$rc -eq 0 ] && grep -q "^TEST PASSED" $$dir/sim.log; then echo "PASS reset from unknown state"; \
+	else grep -m 10 "Error\|error" $$dir/sim.log; tail -n 5 $$dir/sim.log; exit 1; fi
 
 .DEFAULT_GOAL := $(synth_saved_goal)

@@ -924,7 +924,7 @@ task automatic check_port_counters(input int p);
   peer_frames = tx_frames[far_core[CoreDut][p]][far_port[CoreDut][p]];
   peer_sent = peer_frames.size();
   peer_old = 0;
-  foreach (peer_frames[i]) if (peer_frames[i].medium_fs < now_fs() - 5_000_000_000) peer_old++;
+  foreach (peer_frames[i]) if (peer_frames[i].medium_fs < now_fs() - 64'sd5_000_000_000) peer_old++;
   tb_check(port_rx_frames[p] >= peer_old && port_rx_frames[p] <= peer_sent, $sformatf(
            "port %0d: %0d frames handed to the fabric, the peer sent %0d (%0d more than 5 us ago)", p,
            port_rx_frames[p], peer_sent, peer_old));
@@ -990,6 +990,30 @@ function automatic void expect_stamp(input string prefix, input longint stamp);
   expect_int("ptp.v2.correction.ns", 0);
   expect_field("ptp.v2.correction.subns", $sformatf("%0.9f", real'(stamp & 16'hFFFF) / TwoPow16),
                CaptureSubnsTolerance);
+endfunction
+
+// preciseOriginTimestamp of a Follow_Up of the core under test: the
+// grandmaster time of the grandmaster's own Sync, which is this Sync in
+// grandmaster mode and otherwise the Slave Sync that triggered it. Seconds
+// are left out within a nanosecond or two of a second's end.
+function automatic void expect_origin(input ts_frame sync);
+  ts_frame source;
+  longint origin_fs;
+  longint gm_ns;
+  longint ns;
+  origin_fs = sync.medium_fs;
+  if (!dut_grandmaster) begin
+    source = latest_before(rx_frames[CoreDut][DutGmPort], MsgSync, sync.medium_fs);
+    if (source != null) source = find_seq(tx_frames[CoreGm][0], MsgSync, source.ptp.seq_id, source.medium_fs);
+    if (source == null) return;
+    origin_fs = source.medium_fs;
+  end
+  gm_ns = longint'(gm_at_fs(origin_fs) >>> 32);
+  ns = gm_ns % 1_000_000_000;
+  expect_int("ptp.v2.fu.preciseorigintimestamp.nanoseconds", ns, 1.0);
+  if (ns >= 2 && ns < 1_000_000_000 - 2) begin
+    expect_int("ptp.v2.fu.preciseorigintimestamp.seconds", gm_ns / 1_000_000_000);
+  end
 endfunction
 
 // Expected fields of one frame. Sequence numbers start again after a reset
@@ -1078,6 +1102,7 @@ function automatic void expect_frame(input ts_frame frame, input int side);
         expect_int("ptp.as.fu.cumulativeScaledRateOffset", dut_grandmaster ? 0 :
                    longint'((gm_rate() / local_rate(CoreDut) - 1.0) * 2.0 ** 41),
                    dut_grandmaster ? 0.0 : early ? CaptureEarlyRateTolerance : CaptureRateTolerance);
+        if (settled && sync.medium_fs >= settled_fs) expect_origin(sync);
       end
     end
 

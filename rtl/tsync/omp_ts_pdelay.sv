@@ -37,10 +37,10 @@ module omp_ts_pdelay
   localparam int unsigned Depth = CFG.window_depth;
   localparam int unsigned IndexWidth = $clog2(Depth);
   localparam int unsigned CountWidth = $clog2(Depth + 1);
-  localparam int unsigned TimerWidth = 20;
-  localparam int unsigned DelayWidth = 40;
+  localparam int unsigned TimerWidth = TickLog + LogIntervalMax + 1;
+  localparam int unsigned ShiftWidth = $clog2(TimerWidth);
+  localparam int unsigned DelayWidth = $bits(info_o.mean_link_delay);
   localparam logic [15:0] PortNumber = 16'(PortIndex + 1);
-  localparam logic [15:0] FractionLimit = 16'hFFFF;
 
   // Enable, and a restart on any change of role or speed
   logic         enable;
@@ -79,14 +79,13 @@ module omp_ts_pdelay
       .egress_timeout_o(resp_egress_timeout)
   );
 
-  // Interval timer: the first exchange at the first tick, then one every
-  // 2^(16 + log) ticks
+  // Interval timer, the first exchange at the first tick
   logic [TimerWidth-1:0] timer_q;
   logic [TimerWidth-1:0] interval_ticks;
   logic                  start;
-  logic [           4:0] shift;
+  logic [ShiftWidth-1:0] shift;
 
-  assign shift = 5'(16 + int'(port_ctrl_i.log_pdelay_interval));
+  assign shift = ShiftWidth'(TickLog + int'(port_ctrl_i.log_pdelay_interval));
   assign interval_ticks = TimerWidth'(1) << shift;
   assign start = enable && !restart && tick_i && timer_q == '0;
 
@@ -478,7 +477,7 @@ module omp_ts_pdelay
     if (delay_new_q && !multiple_q) begin
       as_capable_d = !delay_high && lost_count_q <= 16'(ctrl_i.allowed_lost);
     end
-    if (lost && lost_count_q + 1'b1 > 16'(ctrl_i.allowed_lost)) begin
+    if (lost && lost_count_q >= 16'(ctrl_i.allowed_lost)) begin
       as_capable_d = 1'b0;
     end
     if (multiple_event) begin
@@ -551,8 +550,7 @@ module omp_ts_pdelay
     msg_i.ingress_steps,
     msg_i.body_time.ns[31:NsWidth],
     job_i.value,
-    job_i.stamp,
-    FractionLimit
+    job_i.stamp
   };
 
 `ifndef SYNTHESIS
@@ -574,6 +572,11 @@ module omp_ts_pdelay
       open_q && !t1_valid_q |-> req_slot_o.valid && req_slot_o.seq_id == seq_q);
   window_count_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CountWidth'(Depth));
+  job_with_state_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_q.valid == (job_state_q != JobIdle));
+  ratio_job_needs_pairs_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_state_q == JobRatio && !stale_q |-> count_q >= CountWidth'(2));
   capable_needs_delay_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) as_capable_q |-> delay_valid_q);
   interval_range_a :

@@ -75,10 +75,13 @@ module omp_ts_regs_port
 
   logic [NumCounters-1:0] counter_events;
   logic [NumCounters-1:0] counter_clear;
+  logic [NumCounters-1:0] counter_events_q;
+  logic [NumCounters-1:0] counter_clear_q;
   logic [NumCounters-1:0][DataWidth-1:0] counts;
 
   // The counter read indexes a full power of two, so no read passes the end
   localparam int unsigned CounterSlots = 32;
+  localparam int unsigned CounterIndexWidth = $clog2(CounterSlots);
   logic [CounterSlots-1:0][DataWidth-1:0] count_slots;
 
   assign count_slots = {{(CounterSlots - NumCounters) {DataWidth'(0)}}, counts};
@@ -159,14 +162,28 @@ module omp_ts_regs_port
     end
   end
 
+  // Events and clears reach the counters one cycle late, both together. The
+  // sent events come straight from msg_rsp_i, and the count behind them
+  // missed the clock at eight ports. Delaying the clears as well keeps the
+  // rule for an event in the first access cycle of a clearing write.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counter_events_q <= '0;
+      counter_clear_q  <= '0;
+    end else begin
+      counter_events_q <= counter_events;
+      counter_clear_q  <= counter_clear;
+    end
+  end
+
   omp_regs_counters #(
       .Count(NumCounters),
       .Width(DataWidth)
   ) u_counters (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .event_i(counter_events),
-      .clear_i(counter_clear),
+      .event_i(counter_events_q),
+      .clear_i(counter_clear_q),
       .value_o(counts)
   );
 
@@ -198,7 +215,7 @@ module omp_ts_regs_port
       rdata_o = DataWidth'(delay_latched_q ? delay_hi_q :
                                              pdelay_info_i.mean_link_delay[DelayWidth-1:DataWidth]);
       [IdxCounters : IdxCounters + IndexWidth'(NumCounters - 1)]:
-      rdata_o = count_slots[index_i[4:0]];
+      rdata_o = count_slots[index_i[CounterIndexWidth-1:0]];
       default: hit_o = 1'b0;
     endcase
   end
@@ -212,10 +229,6 @@ module omp_ts_regs_port
     port_ctrl_o.tx_latency          = tx_latency_q;
     port_ctrl_o.log_pdelay_interval = port_ctrl_q.log_pdelay_interval;
   end
-
-  function automatic logic log_interval_legal(logic signed [7:0] value);
-    return int'(value) >= LogIntervalMin && int'(value) <= LogIntervalMax;
-  endfunction
 
 `ifndef SYNTHESIS
   // verilog_format: off
