@@ -115,7 +115,7 @@ names the target that measured it.
 | Stream gate and FRER decision | within 12 cycles of the R-tag's last byte | 11 cycles at 10, 2.5 and 1 Gb/s, for express and preemptable frames, with and without a C-tag (`cls_latency_*`, `make test`) |
 | Clock | 533 MHz (1876 ps) in ASAP7 | worst setup slack +61.3 ps at the slow corner with no negative slack, 317,418 cells and 20 RAM macros (synthesis step of `make pnr`) |
 | Layout | every net routed, no router DRC violation, no negative setup or hold slack at both corners | whole port at full size on a 560 um square die at 31% utilization: 0 unrouted nets of 355,087, 0 router violations, setup +202.5 ps (slow) and +830.9 ps (fast), hold +43.0 ps (slow) and +18.3 ps (fast), a minimum and a maximum delay on every port (`make pnr`) |
-| Equivalence | routed netlist proved equal to its RTL | not shown on the current RTL. The first link, the synthesized netlist that layout read against the RTL, ended without an answer (exit 2, which fails) when its 5,400 s budget ran out, peak 3.7 GB, on a machine at a load average between 9 and 51 on 8 cores (`make equiv`). The second link, the routed netlist against that netlist register by register, was proved in 69 s (`make equiv-routed`). Both links passed on the RTL with the stream gate changes (767 s and 9.0 GB, and 39 s) |
+| Equivalence | routed netlist proved equal to its RTL | not shown on the current RTL. The first link, the synthesized netlist that layout read against the RTL, ended without an answer (exit 2, which fails) when its 5,400 s budget ran out, peak 3.7 GB, on a machine at a load average between 9 and 51 on 8 cores (`make equiv`). The second link, the routed netlist against that netlist register by register, was proved in 69 s (`make equiv-routed`). Both links passed on the RTL with the stream gate changes (767 s and 9.0 GB, and 39 s). The gate list engine, which holds every changed line, was synthesized alone and proved equal to its RTL in 38 s (`make equiv-unit-omp_gcl_engine`), which leaves out the port's wiring and is not the netlist that was laid out |
 | Gate-level test | the synthesized port passes a top-level test with frames both ways, the gate list, preemption and the classifier | `sys_all_10g` passes on the netlist that was laid out, 80 us simulated in 72 s (`make gls`) |
 | Reset from an unknown state | every control output known from the first cycle after reset | every listed control output known in each of the 2,000 cycles after reset, 36,495 of 77,893 flops still unknown then, 379 of them among the 39,456 flops with a reset (`make reset-x`) |
 | Proofs | the four properties proved, or bounded past their covers | recovery unbounded (k-induction), reassembly, gate and express wait bounded at depths 33, 33 and 38, past their covers' steps 32, 32 and 37; four planted bugs each caught (`make formal`) |
@@ -179,7 +179,8 @@ names the target that measured it.
   budget ran out, so the netlist that was laid out has not been proved equal
   to the RTL. A difference cannot be told from a slow search here, because
   the machine was heavily loaded during the run. It has to be run again on a
-  quiet machine, or with a larger `EQ_WALL_S`.
+  quiet machine, or with a larger `EQ_WALL_S`. The gate list engine, where
+  every change lies, was proved alone.
 - Mutant M31 (a stream gate instance leaving reset as running) is waived: the
   disable rule clears it at the first clock edge, before anything reads it.
   The other survivors (M04, M06, M10, M12) pass only through a proof record
