@@ -1050,7 +1050,6 @@ that time goes to the design and its sampled assertion values.
 Not yet measured
 ----------------
 
-The eight-port configuration has not been laid out, and its synthesis
-figures predate the latest changes to the servo, peer delay and registers.
+The eight-port configuration has not been laid out.
 The direct proof of the routed netlist against the RTL in one step has not
 been run for the core, and the gate-level test runs without timing.

@@ -1,22 +1,26 @@
 # Omphacite-TSN
 
-Omphacite-TSN is one port of a TSN bridge for full-duplex Ethernet at 1, 2.5
-and 10 Gb/s, written in SystemVerilog for a single 533 MHz clock in ASAP7. It
-sits between a switch fabric and a 32-bit XGMII-style link. Frames from the
-fabric get IEEE 802.1CB R-tags where the fabric asks for them, are queued per
-class, gated by an IEEE 802.1Qbv schedule with a hierarchical gate list and
-sent through an IEEE 802.3br MAC merge sublayer. Received mPackets are split
-into express frames and reassembled preemptable frames, identified as
-streams, filtered by IEEE 802.1Qci stream filters and stream gates, passed
-through IEEE 802.1CB vector recovery and handed to the fabric.
+Omphacite-TSN holds two blocks in SystemVerilog for a single 533 MHz clock in
+ASAP7. The first, `omp_tsn_port`, is one port of a TSN bridge for full-duplex
+Ethernet at 1, 2.5 and 10 Gb/s. It sits between a switch fabric and a 32-bit
+XGMII-style link. Frames from the fabric get IEEE 802.1CB R-tags where the
+fabric asks for them, are queued per class, gated by an IEEE 802.1Qbv schedule
+with a hierarchical gate list and sent through an IEEE 802.3br MAC merge
+sublayer. Received mPackets are split into express frames and reassembled
+preemptable frames, identified as streams, filtered by IEEE 802.1Qci stream
+filters and stream gates, passed through IEEE 802.1CB vector recovery and
+handed to the fabric.
 
-This is release 1.0 with later changes to the stream gates and to the guard
-band ahead of the first gate list. The synthesis, layout, gate-level and
-reset figures below were measured on the current RTL, and the equivalence
-check was run on it without a decided answer in its first link. The other
-figures were measured on the RTL of release 1.0 and have not been taken again
-as a whole. The known issues at the end list what the port does not do or has
-not shown.
+The second, `omp_tsync`, is the IEEE 802.1AS time synchronization core that
+serves the chip's ports. It is in development and has its own section below.
+
+The port is release 1.0 with later changes to the stream gates and to the
+guard band ahead of the first gate list. The synthesis, layout, gate-level
+and reset figures below were measured on the current RTL, and the
+equivalence check was run on it without a decided answer in its first link.
+The other figures were measured on the RTL of release 1.0 and have not been
+taken again as a whole. The known issues at the end list what the port does
+not do or has not shown.
 
 ```
  fabric ─► frer_gen ─► eq_mgr ══ 32 KB SRAM ══► tx_sel ─► mm_tx ─► xgmii_enc ─► XGMII TX
@@ -35,20 +39,21 @@ make ci
 ```
 
 `make ci` runs `lint` (Verilator `-Wall` and slang), `test` (unit testbenches
-and the top-level suite under the simulator), `elab` (structural check of the
-whole design), `mutants-ci` (the deliberate one-line faults of the mutant
-table), `formal` (the SymbiYosys proofs and their planted bugs) and `coverage`
-(every unit seed and top-level test again under Verilator, with line, branch
-and cover point coverage). `.ci/run` installs what it needs and calls it, with
-make's parallelism following `nproc`. Outside CI, `make test-verilator` judges
-the Verilator runs without the figures, `make model` checks the protocol
-models, `make mutants-equiv` proves surviving mutants equal to the original,
+and the top-level suites of both blocks under the simulator), `elab`
+(structural check of each whole design), `mutants-ci` (the deliberate
+one-line faults of the mutant table), `formal` (the SymbiYosys proofs and
+their planted bugs) and `coverage` (every unit seed and top-level test again
+under Verilator, with line, branch and cover point coverage of each block).
+`.ci/run` installs what it needs and calls it, with make's parallelism
+following `nproc`. Outside CI, `make test-verilator` judges the Verilator
+runs without the figures, `make model` checks the protocol models,
+`make mutants-equiv` proves surviving mutants equal to the original,
 `make synth` synthesizes the port, `make pnr` lays it out, and `make gls`,
 `make reset-x` and `make equiv` run the gate-level test, the reset from an
-unknown state and the equivalence check. `make pnr-tsync` lays out the time
-synchronization core, which is still in development, whole at its four ports,
-and `make equiv-tsync`, `make gls-tsync` and `make reset-x-tsync` check its
-netlists the way the port's are checked.
+unknown state and the equivalence check. The core has the same steps under
+`make synth-tsync` (and `make synth-tsync-eight` at eight ports),
+`make pnr-tsync`, `make gls-tsync`, `make reset-x-tsync` and
+`make equiv-tsync`, and `make ts-long` runs its long Sync chains.
 The tools behind each step are listed in `tools/README.rst`.
 
 ## Features that work
@@ -186,12 +191,137 @@ names the target that measured it.
   The other survivors (M04, M06, M10, M12) pass only through a proof record
   of `make mutants-equiv` that matches the current files.
 
+## Time synchronization core (in development)
+
+`omp_tsync` is the IEEE 802.1AS time base that serves the chip's ports. One
+instance timestamps gPTP event messages on each port's XGMII to a fraction
+of a nanosecond, runs the peer delay exchange and the two-step Sync and
+Follow_Up exchanges on every port, steers a synchronized clock with a PI
+servo, and drives `ptp_time_i` of every `omp_tsn_port` from it. Its messages
+leave through each port's fabric transmit stream. It is a second top level
+with its own file list (`rtl/omp_tsync.f`), specification
+(`doc/tsync_spec.rst`), interface chapter (`doc/tsync_interface.rst`),
+register header (`include/omp_tsync_regs.h`) and verification page
+(`doc/tsync_verification.rst`). It has four ports by default and one to
+eight by its `CFG` parameter. The core is not released: every unit is built,
+wired in and tested at the core's top level, and the figures below are what
+has been shown so far.
+
+```
+ XGMII RX ─► rx_tap ─┐                              ┌─► msg_tx ─► message stream ─► port fabric TX
+ XGMII TX ─► tx_tap ─┤  records and egress stamps   │
+                     ├──► pdelay (per port) ────────┤
+                     └──► sync (Slave, Masters) ────┘
+                            │  jobs        ▲ results
+                            ▼              │
+                          arith (queue, divider, multiplier) ──► servo ──► clock ──► ptp_time_o
+ APB ─► regs ─► every unit                                                   (local and synchronized)
+```
+
+### Features that work
+
+- Clocks: a local and a synchronized clock of 48-bit seconds, 30-bit
+  nanoseconds and 32-bit fraction with registered carries, the synchronized
+  increment the local one times (1 + y) with a clamp of up to 1000 ppm,
+  steps with a step count, a host read of both clocks in one cycle, and the
+  grandmaster's set, step and trim. A reset on `rst_n` alone keeps the
+  clocks, their increments and rate, and `ptp_time_o` running.
+- Timestamp taps on each port's receive and transmit XGMII at 1, 2.5 and
+  10 Gb/s, from the lane, a 16-fraction-bit phase and latency registers,
+  with parsing, FCS and length checks at word rate, SMD-S and SMD-C
+  mPackets skipped, and egress slots matched by message type and
+  sequenceId.
+- Peer delay per port as initiator and responder: sequence numbers,
+  response matching, time-outs, lost and multiple responses,
+  neighborRateRatio over a window of up to 8 exchanges, meanLinkDelay,
+  asCapable and its interrupt.
+- Sync and Follow_Up: Slave pairing by sequenceId and port identity, the
+  Follow_Up and Sync receipt time-outs, rateRatio, upstreamTxTime and the
+  grandmaster time at the Sync's ingress; Master Syncs on each Slave Sync
+  (bridge) or each interval (grandmaster), Follow_Ups with the updated
+  correctionField and Follow_Up information TLV; grandmaster, bridge and
+  end station modes, Passive and Disabled ports, and changes of role and
+  speed in operation.
+- Servo: PI loop with rateRatio feed-forward, clamp with anti-windup, step
+  threshold, lock and unlock thresholds, holdover on a receipt time-out or
+  a change of the Slave port, and results from before a step dropped.
+- Arithmetic unit: a two-class job queue with the Sync path's jobs first,
+  a radix-4 divider and a multi-cycle multiplier, with every job type's
+  cycle bound and the worst wait in the specification.
+- Frame builder for all five message types in the port's fabric transmit
+  format, and every error case dropped and counted per port.
+- APB4 registers with the map of the interface chapter and the C header.
+- Protocol models of the peer delay and Sync exchanges and of the peer
+  delay unit's jobs (`make model`).
+
+### Measured results
+
+From `make test` unless another target is named. The verification page
+gives every test's figure.
+
+| Target | Requirement | Measured |
+| --- | --- | --- |
+| Timestamps | within 0.01 ns | 0.0012 ns receive and 0.0009 ns transmit at worst, at 10, 2.5 and 1 Gb/s (`ts_stamp_*`) |
+| Link delay, +100 and -100 ppm oscillators | within 0.05 ns | 0.00016 ns at worst at 10, 2.5 and 1 Gb/s, links up to 1 us with asymmetry (`pd_link_*`) |
+| neighborRateRatio at 2^-13 s with a window of 8 | within 2x10^-9 | 0.34x10^-9 at worst (`pd_link_*`). The window of 8 spans 7 intervals, 854 us, where the architecture page asks for 1 ms; the figure is measured at the interval and window it names |
+| Pdelay_Resp and its Follow_Up | within 64 cycles of their trigger | 30 cycles at worst, 2 when nothing else is being sent (`pd_response_time_*`) |
+| Time error, grandmaster, bridge and end station | within 0.1 ns from 64 intervals on | 0.0020 ns at worst at 2^-16 s idle at 10, 2.5 and 1 Gb/s and 0.0015 ns at 2^-13 s under full background traffic at 1 Gb/s, with links up to 1 us (`sync_chain_*`); the loaded chains at 2.5 and 10 Gb/s and with the oscillators at the 100 ppm edges gave 0.0020 ns at worst (`make ts-long`) |
+| Lock | within 32 intervals | 8 intervals at worst from the first usable Sync and from 1 ns below the step threshold, 1 from above it and from 1 s (`sync_chain_*`, `sync_lock_offsets_*`), and within 3.1 intervals of each directed disturbance (`sync_*`, `err_*`, `ts_reset_*`) |
+| Master Sync | within 64 cycles of its trigger | 21 cycles (`sync_eight_ports_fu`) |
+| Follow_Up, eight ports active | within 256 cycles | 232 cycles, no message or job lost (`sync_eight_ports_fu`) |
+| With two real ports | time error and gate changes on the synchronized time | 0.013 ns time error, gate changes at most 1.88 ns late against the grandmaster (`ts_ports_*`) |
+| Clock | 533 MHz (1876 ps) in ASAP7 | +130.4 ps worst setup slack, 177,423 cells and 45,760 flops at four ports (`make synth-tsync`); +107.7 ps, 318,784 cells and 81,837 flops at eight ports (`make synth-tsync-eight`) |
+| Layout | every net routed, no router DRC violation, no negative setup or hold slack at both corners | whole core at four ports on a 252.1 um square die at 48.7% utilization: 0 unrouted nets of 205,216, 0 router violations, setup +76.8 ps (slow) and +295.6 ps (fast), hold +50.8 ps (slow) and +14.2 ps (fast) (`make pnr-tsync`) |
+| Equivalence | routed netlist proved equal to its RTL | proved in two links, each with exit 0: the synthesized netlist that layout read against the RTL (195 s, 5.1 GB) and the routed netlist against it, register by register (36 s) (`make equiv-tsync`) |
+| Gate-level test | the synthesized core passes a top-level test | `sync_lock_offsets_below` passes with three netlist cores: peer delay, Sync and Follow_Up, and the end station's servo locking 8 Syncs after its first usable one (`make gls-tsync`) |
+| Reset from an unknown state | every control output known from the first cycle after reset | every listed control output known in each of the 17,268 cycles after reset, 29,004 of 45,662 flops still unknown then, 64 of them among the 16,398 flops with a reset (`make reset-x-tsync`) |
+| Proofs | ordering, nothing lost or duplicated, progress within a bound | job queue, clock unit and frame builder proved unbounded (k-induction at depths 6, 5 and 10); the arithmetic unit's answer times bounded at 45 cycles past its covers' step 40, and the clock through a reset on `rst_n` alone bounded at 24 past its covers' step 17; five planted bugs each caught (`make formal`) |
+| Coverage | 90% of lines and branches | @@COV@@ (`make coverage`) |
+
+### Known issues of the core
+
+- Coverage under Verilator leaves out every point whose statement is a
+  `return` (most of them arms of the arithmetic unit's job programs and of
+  small lookup functions), because Verilator 5.052 counts no hit on such a
+  point however often it runs. @@RETURNS@@ The same rule applies to the port.
+- Three loaded Sync chains (2.5 and 10 Gb/s, and 1 Gb/s with the
+  oscillators at the 100 ppm edges) run only under `make ts-long`, outside
+  CI and not under Verilator, to keep CI within its time budget.
+- The architecture page asks for the neighborRateRatio target once the
+  window spans at least 1 ms, measured at 2^-13 s with a window of 8. Eight
+  exchanges at 2^-13 s span 854 us, so the figure is measured at the
+  interval and window named, not at 1 ms.
+- The arithmetic unit's worst waits (420 cycles for a job that is not
+  urgent, 190 for a Follow_Up burst at eight ports) are measured by
+  `unit-ts_arith` and `sync_eight_ports_fu`, not proved. The service proof
+  holds one job at a time, and no proof covers the answers' values.
+- The eight-port configuration has been synthesized but not laid out.
+- The equivalence check of the core treats unknown values of the RTL as
+  don't-cares, because synthesis reports an unknown default input on 51
+  multiplexers built from if and case chains. One of them was traced and no
+  select reaches it. The other 50 were not traced. The direct one-step
+  proof of the routed netlist against the RTL has not been run, and the
+  gate-level test (`sync_lock_offsets_below`) runs without timing.
+- After reset from an unknown state, 64 of the 16,398 flops with a reset
+  stay unknown: each transmit tap's copy of the Pdelay_Resp sequenceId,
+  which it copies from the responder's unreset field and reads only while
+  the slot's valid bit is set (`make reset-x-tsync`).
+- No test drives a counter to its stop at 0xFFFFFFFF.
+- The random tests do not start from a random initial state, and
+  `rand_sync` has no reset, role or speed change, because the Sync path's
+  reference model does not follow them. Those are covered with peer delay
+  alone (`rand_roles`, `rand_resets`) and by the directed tests.
+- No test reaches the refusal of `TIME_CMD` while `SET_NS` holds 10^9 or
+  more (only a reset of the clock unit in the middle of a write can leave
+  it there), and no test checks the egress time-out of a Sync that a new
+  trigger reuses while it waits at the frame builder.
+
 ## Layout
 
 | Folder | Contents |
 | --- | --- |
-| `rtl/` | RTL, file lists `omp_tsn_port.f` (design) and `macros.f` (behavioural macro models for simulation) |
-| `include/` | C register header |
+| `rtl/` | RTL, file lists `omp_tsn_port.f` (the port), `omp_tsync.f` (the core, RTL in `rtl/tsync/`) and `macros.f` (behavioural macro models for simulation) |
+| `include/` | C register headers of the port and the core |
 | `dv/` | unit testbenches, top-level testbench and tests, reference models, protocol models, proofs, coverage, mutants, gate-level checks |
 | `doc/` | specification, interface and registers, verification, design review |
 | `syn/` | constraints and layout settings |
