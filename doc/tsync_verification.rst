@@ -673,7 +673,7 @@ testbench through ``dv/tsync/tb_files.f``, so every top-level test of the
 core runs them as concurrent assertions. Yosys, which reads the checkers for
 the proofs, takes no implication, so each checker states its properties
 twice, as plain expressions for the proofs and as implications with a
-message for the simulator. All 73 tests of ``make ts-top`` pass with the
+message for the simulator. Every test of ``make ts-top`` passes with the
 checkers bound. The second testbench, ``tb_tsync_ports``, does not bind
 them.
 
@@ -765,7 +765,8 @@ proof must fail on it.
      - fails at step 37 (``answer_on_time_a``)
 
 Under ``make -j2 formal-tsync`` the ten tasks and five planted bugs took 1.9
-minutes on the shared machine and 3.3 core-minutes. The longest task was the
+minutes on the shared machine and 3.3 core-minutes, and 2.2 to 2.3 minutes
+after the arithmetic unit was split. The longest task was the
 service cover at 68 s, then the reset bmc at 36 s and the clock proof at
 26 s. The rest took 3 s or less each. Under ``make -j2 formal`` the same
 tasks took within 5 s of these times, and the whole run with the port's
