@@ -34,6 +34,9 @@ module tb_stream_gate;
   localparam longint HoldRestartCycles = 110;
   localparam longint HoldEntryCycles = 6;
   localparam longint HoldCalcCycles = 88;
+  // StIdle of the configuration sequencer, by value: Verilator stops with an
+  // internal fault on the enum constant named through the hierarchy
+  localparam logic [4:0] ConfigIdle = 5'd0;
 
   // Register words of instance g, byte offsets
   localparam int unsigned OffCtrl = 'h00;
@@ -793,11 +796,11 @@ module tb_stream_gate;
       hold_base <= -1;
     end else if (time_step) begin
       hold_step <= cycle_count;
-      hold_base <= (u_dut.u_config.state_q == u_dut.u_config.StIdle) ? cycle_count : -1;
+      hold_base <= (u_dut.u_config.state_q == ConfigIdle) ? cycle_count : -1;
       hold_calcs <= 0;
       hold_ram_waits <= 0;
     end else if (hold_step >= 0) begin
-      if (hold_base < 0 && u_dut.u_config.state_q == u_dut.u_config.StIdle)
+      if (hold_base < 0 && u_dut.u_config.state_q == ConfigIdle)
         hold_base <= cycle_count - 1;
       if (cc_rsp[0].ready) hold_calcs <= hold_calcs + 1;
       if (u_dut.seq_req && (u_dut.upd_req || u_dut.tbl_ram_req))
