@@ -205,6 +205,7 @@ task automatic rn_choose();
   int topology;
   int heavy_count;
   int shortest;
+  rn_event_t no_events[$];
   sy_reset_state();
   rn_path_links.delete();
   rn_all_links.delete();
@@ -253,11 +254,11 @@ task automatic rn_choose();
   // Disturbances: light ones while the chain settles and after each
   // relock, heavy ones between
   heavy_count = (num_cores == 2 && sy_log == -16) ? 2 : 1;
-  rn_light.push_back({});
+  rn_light.push_back(no_events);
   rn_plan_light(0, 6, RnSettleIntervals - 4);
   for (int h = 0; h < heavy_count; h++) begin
     rn_heavy.push_back(rn_heavy_event($urandom_range(0, 6)));
-    rn_light.push_back({});
+    rn_light.push_back(no_events);
     rn_plan_light(h + 1, 8, RnVerifyIntervals - 6);
 
     // Slave ports stay asCapable through an outage
