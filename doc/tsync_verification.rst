@@ -856,10 +856,9 @@ hold slack are not negative at either corner. There are no macros, so the
 floorplan is a square core started at 45% utilization with pins on all four
 edges.
 
-The figures below are from the run whose netlists the sign-off below
-checks. The run time is the wall time of the layout on three threads, with
-the machine shared, and does not include the 45 s of synthesis before it. The router's peak
-memory was 3.1 GB.
+The figures below are from the run on the current RTL, whose netlists the
+sign-off below checks. The run time is the wall time of synthesis and layout
+on three threads, with the machine heavily loaded by other runs.
 
 .. list-table::
    :header-rows: 1
@@ -867,31 +866,30 @@ memory was 3.1 GB.
    * - Figure
      - Four ports (``make pnr-tsync``)
    * - Die
-     - 252.1 um x 252.1 um
+     - 251.5 um x 251.5 um
    * - Utilization
-     - 48.7% of the 61,488 um2 core, fill and decap cells left out
-   * - Standard cells
-     - 203,172 (178,810 after synthesis), with 45,662 flops, fill and tap
-       cells left out
+     - 48.5% of the 61,207 um2 core, fill and decap cells left out
+   * - Standard cells after synthesis
+     - 177,423, with 45,760 flops
    * - Unrouted nets
-     - 0 of 205,216 signal nets
+     - 0 of 202,452 signal nets
    * - Router violations
      - 0
    * - Setup slack, WC and BC
-     - +76.8 ps and +295.6 ps
+     - +103.9 ps and +305.4 ps
    * - Hold slack, WC and BC
-     - +50.8 ps and +14.2 ps
+     - +56.2 ps and +21.3 ps
    * - Run time
-     - 606 s
+     - 2,143 s
 
-The worst setup path at WC ends at ``ptp_time_o[78]``, whose budget leaves
-only 30% of the period for the path from ``u_clock.ptp_time_q`` to the pin.
-The worst hold path at BC runs inside the servo's step unit, from
-``u_servo.u_step.g_way[1].ns3_q[6]`` to ``u_servo.u_step.result[116]``.
-The slack figures come
-from the router's own timing engine on its extracted parasitics. No
-separate DRC or LVS deck was run on the layout, and the eight-port
-configuration has not been laid out.
+An earlier run, on the RTL before the last changes to the Sync unit, the
+clock registers and the arithmetic unit, gave +76.8 ps and +295.6 ps of setup
+slack and +50.8 ps and +14.2 ps of hold slack, with its worst setup path at
+WC ending at ``ptp_time_o``, whose budget leaves only 30% of the period for
+the path from ``u_clock.ptp_time_q`` to the pin. The slack figures come from
+the router's own timing engine on its extracted parasitics. No separate DRC
+or LVS deck was run on the layout, and the eight-port configuration has not
+been laid out.
 
 Sign-off
 --------
@@ -950,28 +948,29 @@ while it is high). The flops that are still unknown at the end are listed.
      - Peak memory
    * - ``make equiv-tsync``, first link
      - Equivalent, exit 0
-     - 195 s and 268 s
-     - 5.1 GB
+     - 351 s
+     - 5.3 GB
    * - ``make equiv-tsync``, second link
      - Equivalent, exit 0
-     - 36 s and 82 s
-     - 0.9 GB
+     - 53 s
+     - 1.0 GB
    * - ``make gls-tsync``
-     - ``sync_lock_offsets_below`` passed, 2,096 checks
-     - 767 s
+     - ``sync_lock_offsets_below`` passed
+     - 574 s
      - 1.2 GB
    * - ``make reset-x-tsync``
      - Every checked output known in every cycle
-     - 26 s
-     - 1.7 GB
+     - 5 s
+     - 1.5 GB
 
-Each link was run twice with the same answer, first through its own target
-(the first link on two threads, the second on one) and then under ``make
-equiv-tsync`` on two threads, which took 236 s in all.
+These are the runs on the current RTL, one each, after the layout above. An
+earlier round on the RTL before the last changes to the Sync unit, the clock
+registers and the arithmetic unit passed the same way, with each link run
+twice.
 
-After reset 29,004 of the 45,662 flops are still unknown. They have no
+After reset 29,004 of the 45,760 flops are still unknown. They have no
 reset and hold data until it is first written (the rate ratio windows,
-message buffers, timestamps and the like). Only 64 of the 16,398 flops with a
+message buffers, timestamps and the like). Only 64 of the 16,496 flops with a
 reset are among them, each port's transmit-tap copy of the sequenceId of
 the Pdelay_Resp slot. The tap copies the whole slot every cycle, and the
 responder's sequenceId has no reset, but it is only read while the slot's

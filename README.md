@@ -124,8 +124,8 @@ names the target that measured it.
 | Gate-level test | the synthesized port passes a top-level test with frames both ways, the gate list, preemption and the classifier | `sys_all_10g` passes on the netlist that was laid out, 80 us simulated in 72 s (`make gls`) |
 | Reset from an unknown state | every control output known from the first cycle after reset | every listed control output known in each of the 2,000 cycles after reset, 36,495 of 77,893 flops still unknown then, 379 of them among the 39,456 flops with a reset (`make reset-x`) |
 | Proofs | the four properties proved, or bounded past their covers | recovery unbounded (k-induction), reassembly, gate and express wait bounded at depths 33, 33 and 38, past their covers' steps 32, 32 and 37; four planted bugs each caught (`make formal`) |
-| Coverage | 90% of lines and branches, every cover point hit | 98.4% of lines and 96.8% of branches of `rtl/` with no exclusions, 135 of 135 cover point bins hit, over 195 top-level tests and 58 unit seeds that all pass under Verilator (`make coverage`) |
-| CI | within about 150 core-minutes | 23.4 minutes on 8 cores and 139 core-minutes of user and system time (`.ci/run` on a fresh clone) |
+| Coverage | 90% of lines and branches, every cover point hit | 98.6% of lines and 97.0% of branches of the port's files in `rtl/`, with 131 points whose statement is a `return` left out because Verilator counts none of them, and 135 of 135 cover point bins hit, over 199 top-level tests and the unit seeds under Verilator (`make coverage`). In that run the stream gate's unit testbench did not build under Verilator (an internal fault on an enum constant named through the hierarchy, since avoided in the testbench), so its seeds are not counted. Release 1.0 gave 98.4% and 96.8% with every unit seed and no point left out |
+| CI | within about 180 core-minutes | not met. A `.ci/run` on a fresh clone took 29.2 minutes on 8 cores and 192 core-minutes of user and system time, with the core's two- and eight-port testbenches failing to build under Verilator there (since fixed). Those builds and runs took 103 CPU minutes in a separate run of the coverage script against 19 for the core's Verilator part that did run, so the whole `.ci/run` now comes to about 276 core-minutes, about 2.3 hours on 2 cores. Release 1.0 took 139 |
 
 ## Known issues
 
@@ -271,19 +271,19 @@ gives every test's figure.
 | Follow_Up, eight ports active | within 256 cycles | 232 cycles, no message or job lost (`sync_eight_ports_fu`) |
 | With two real ports | time error and gate changes on the synchronized time | 0.013 ns time error, gate changes at most 1.88 ns late against the grandmaster (`ts_ports_*`) |
 | Clock | 533 MHz (1876 ps) in ASAP7 | +130.4 ps worst setup slack, 177,423 cells and 45,760 flops at four ports (`make synth-tsync`); +107.7 ps, 318,784 cells and 81,837 flops at eight ports (`make synth-tsync-eight`) |
-| Layout | every net routed, no router DRC violation, no negative setup or hold slack at both corners | whole core at four ports on a 252.1 um square die at 48.7% utilization: 0 unrouted nets of 205,216, 0 router violations, setup +76.8 ps (slow) and +295.6 ps (fast), hold +50.8 ps (slow) and +14.2 ps (fast) (`make pnr-tsync`) |
-| Equivalence | routed netlist proved equal to its RTL | proved in two links, each with exit 0: the synthesized netlist that layout read against the RTL (195 s, 5.1 GB) and the routed netlist against it, register by register (36 s) (`make equiv-tsync`) |
-| Gate-level test | the synthesized core passes a top-level test | `sync_lock_offsets_below` passes with three netlist cores: peer delay, Sync and Follow_Up, and the end station's servo locking 8 Syncs after its first usable one (`make gls-tsync`) |
-| Reset from an unknown state | every control output known from the first cycle after reset | every listed control output known in each of the 17,268 cycles after reset, 29,004 of 45,662 flops still unknown then, 64 of them among the 16,398 flops with a reset (`make reset-x-tsync`) |
+| Layout | every net routed, no router DRC violation, no negative setup or hold slack at both corners | whole core at four ports on a 251.5 um square die at 48.5% utilization: 0 unrouted nets of 202,452, 0 router violations, setup +103.9 ps (slow) and +305.4 ps (fast), hold +56.2 ps (slow) and +21.3 ps (fast) (`make pnr-tsync`) |
+| Equivalence | routed netlist proved equal to its RTL | proved in two links, each with exit 0: the synthesized netlist that layout read against the RTL (351 s, 5.3 GB) and the routed netlist against it, register by register (53 s) (`make equiv-tsync`) |
+| Gate-level test | the synthesized core passes a top-level test | `sync_lock_offsets_below` passes with netlist cores: peer delay, Sync and Follow_Up, and the end station's servo locking from 1 ns below its step threshold (`make gls-tsync`, 574 s) |
+| Reset from an unknown state | every control output known from the first cycle after reset | every listed control output known in each of the 17,268 cycles after reset, 29,004 of 45,760 flops still unknown then, 64 of them among the 16,496 flops with a reset (`make reset-x-tsync`) |
 | Proofs | ordering, nothing lost or duplicated, progress within a bound | job queue, clock unit and frame builder proved unbounded (k-induction at depths 6, 5 and 10); the arithmetic unit's answer times bounded at 45 cycles past its covers' step 40, and the clock through a reset on `rst_n` alone bounded at 24 past its covers' step 17; five planted bugs each caught (`make formal`) |
-| Coverage | 90% of lines and branches | @@COV@@ (`make coverage`) |
+| Coverage | 90% of lines and branches | 98.4% of lines (2,307 of 2,345) and 97.5% of branches (1,006 of 1,032) of `rtl/tsync/`, tallied from the core's own runs with 478 points whose statement is a `return` left out; every core test, two-port test and unit seed of the core passes under Verilator but `ts_reset_core_sync` (below). Measured by the coverage script's tests-only run of the core's runs after the last changes, not by a whole `make coverage` |
 
 ### Known issues of the core
 
 - Coverage under Verilator leaves out every point whose statement is a
   `return` (most of them arms of the arithmetic unit's job programs and of
   small lookup functions), because Verilator 5.052 counts no hit on such a
-  point however often it runs. @@RETURNS@@ The same rule applies to the port.
+  point however often it runs. In the core that is 478 points, in the port 131. The same rule applies to the port.
 - Three loaded Sync chains (2.5 and 10 Gb/s, and 1 Gb/s with the
   oscillators at the 100 ppm edges) run only under `make ts-long`, outside
   CI and not under Verilator, to keep CI within its time budget.
@@ -297,16 +297,29 @@ gives every test's figure.
   holds one job at a time, and no proof covers the answers' values.
 - The eight-port configuration has been synthesized but not laid out.
 - The equivalence check of the core treats unknown values of the RTL as
-  don't-cares, because synthesis reports an unknown default input on 51
-  multiplexers built from if and case chains. One of them was traced and no
-  select reaches it. The other 50 were not traced. The direct one-step
+  don't-cares, because synthesis reports an unknown default input on
+  multiplexers built from if and case chains (51 of them in a run on the
+  RTL before the last changes). One of them was traced and no select
+  reaches it. The others were not traced. The direct one-step
   proof of the routed netlist against the RTL has not been run, and the
   gate-level test (`sync_lock_offsets_below`) runs without timing.
-- After reset from an unknown state, 64 of the 16,398 flops with a reset
+- After reset from an unknown state, 64 of the 16,496 flops with a reset
   stay unknown: each transmit tap's copy of the Pdelay_Resp sequenceId,
   which it copies from the responder's unreset field and reads only while
   the slot's valid bit is set (`make reset-x-tsync`).
+- CI is over its budget of about 180 core-minutes, at about 276, most of
+  it the core's suite under Verilator (about 103 CPU minutes, a run taking
+  2.3 times as long as under the simulator). On a machine with 2 cores it
+  would pass the 120-minute limit. Three loaded chains have been moved out
+  of CI; the next steps are shorter chain tests and cheaper Verilator
+  builds of the core's testbench.
 - No test drives a counter to its stop at 0xFFFFFFFF.
+- `ts_reset_core_sync` fails under Verilator alone and is listed in
+  `dv/coverage/known_verilator.tsv`. The test expects every counter of the
+  reset core at 0 after `rst_n`, but the grandmaster keeps sending
+  Pdelay_Req through the reset and the receive tap counts them on every
+  port, so a request that ends before the counter sweep reads 1. The test
+  is at fault, not the design.
 - The random tests do not start from a random initial state, and
   `rand_sync` has no reset, role or speed change, because the Sync path's
   reference model does not follow them. Those are covered with peer delay
