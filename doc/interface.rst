@@ -76,7 +76,10 @@ Ports
    * - ``tx_ce_i``
      - in
      - 1
-     - Transmit clock enable from the PCS
+     - Transmit clock enable from the PCS, high once per word time of
+       ``SPEED`` on average (3.2, 12.8 or 32 ns) and spread evenly, so that
+       two enables are at most 2, 7 or 18 cycles apart. A longer gap can
+       delay a frame's start past its guard band and is not supported
    * - ``tx_gate_state_o``
      - out
      - 8
@@ -88,7 +91,7 @@ Ports
    * - ``rx_ce_i``
      - in
      - 1
-     - Receive clock enable from the PCS
+     - Receive clock enable from the PCS, with the pattern of ``tx_ce_i``
    * - ``irq_o``
      - out
      - 1
@@ -114,7 +117,7 @@ last word and is ignored on the others. A frame of one word has ``first`` and
      - Framing as above
    * - ``error``
      - 1
-     - Valid with ``last``: the frame is bad
+     - Valid with ``last``: the frame is bad. Must be low on every other word
    * - ``tc``
      - 3
      - Traffic class
@@ -129,11 +132,24 @@ last word and is ignored on the others. A frame of one word has ``first`` and
      - Sequence generation function: the frame gets an R-tag with that
        function's next sequence number
 
+While ``valid`` is high and ``ready`` low, the fabric must hold the word and
+every field, including those that are ignored on that word.
+
 The response gives ``ready`` and ``room[c]``, high while queue *c* can take a
 frame of its ``Q_MAX_SDU`` in full. The fabric may send a frame without room.
 The port then drops it whole and counts it, and ``ready`` stays high, so a
 full queue never stalls the stream for another class. A frame must not be
 interrupted by another frame, and ``valid`` may drop between words.
+
+``room[c]`` follows the buffer with a delay. A frame takes its lines as its
+words arrive, not all at admission, and every second word opens a line.
+``room[c]`` counts a line from the fourth cycle after the cycle in which the
+word opening it is taken (later when ``ready`` has been low), and gives back
+the lines of a frame that leaves from the third cycle after the cycle in
+which its last word leaves its read channel. For example, a word taken in
+cycle 100 shows in ``room[c]`` in cycle 104. A fabric that wants to avoid
+drops therefore judges a frame on ``room[c]`` no earlier than the fourth
+cycle after the last word of the previous frame of class *c*.
 
 XGMII transmit
 ~~~~~~~~~~~~~~
@@ -372,7 +388,8 @@ Addresses are byte addresses. *c* is a traffic class (0 to 7), *k* a sub-list
      - ``HOLD_COUNT``
      - counter
      - 0
-     - Hold requests taken
+     - Hold requests taken while preemption is active (a hold that rises
+       while it is not active is not counted)
    * - 0x0330
      - ``UNDERRUN``
      - counter
@@ -485,7 +502,11 @@ Addresses are byte addresses. *c* is a traffic class (0 to 7), *k* a sub-list
      - ``CCT_NS``
      - RO
      - 0
-     - ConfigChangeTime nanoseconds
+     - ConfigChangeTime nanoseconds. The three CCT registers hold the old
+       value until the new CCT is known and then all change in one cycle,
+       89 cycles after ``CONFIG_PENDING`` rises (up to 87 more while the
+       calculator finishes a stream gate's request), or 1 cycle after when
+       AdminBaseTime is not in the past
    * - 0x04A0
      - ``CCT_SEC_LO``
      - RO
@@ -801,7 +822,8 @@ Stream gates
      - ``SG_ADMIN_LIST_LEN``
      - RW
      - 0
-     - [4:0] 0 to 16
+     - [4:0] 0 to 16. A list of 0 is taken, and from its CCT the instance
+       answers its admin state and internal priority value
    * - 0x80g + 0x0C
      - ``SG_ADMIN_CYCLE_TIME``
      - RW
@@ -860,7 +882,12 @@ Stream gates
      - RO
      - 0
      - ConfigChangeTime of the latest change that became pending, also one
-       since replaced or withdrawn
+       since replaced or withdrawn. They hold the old value until the change
+       becomes pending and then all change in one cycle, while
+       ``CONFIG_PENDING`` is set from the request on. With the sequencer idle
+       the change becomes pending within 4 *L* + 190 cycles of the write (*L*
+       the admin list length). A request queued behind restarts or changes
+       of lower-numbered instances also waits for those
    * - 0x80g + 0x48
      - ``SG_CONFIG_CHANGE_ERROR``
      - counter
