@@ -115,6 +115,9 @@ cut-through frame that runs dry on the wire ends with ``/E/`` and is counted
 as ``UNDERRUN``. One whose last word carries ``error`` ends with ``/E/`` in
 place of its FCS and is counted as ``CT_ERROR``. If the error arrives before
 the frame has started, it is dropped as a store-and-forward frame would be.
+A frame that ran dry still has its remaining words taken and checked, so it
+also counts in ``DROP_SDU`` when they run past its limit, and one frame can
+count in both. An error flag on its last word is not counted again.
 
 Frames of one class leave in the order they were admitted.
 A class offers its next frame only once the frame before it has left its read
@@ -130,6 +133,14 @@ After ``ENABLE`` falls, frames already queued are dropped without being
 counted, and a frame in the middle of reception counts as ``DROP_ROOM``. The
 queues restart once both read channels are idle, and partitions must be
 written at least one cycle before ``ENABLE`` rises.
+
+A frame is judged on ``ENABLE`` as it stands when its first word reaches the
+queue manager, two cycles after the fabric takes it (later while ``ready``
+has been low). A write that raises ``ENABLE`` therefore admits, with the
+queues idle, every frame whose first word is taken in the write's first
+access cycle or later. After a write that clears it, a frame whose first
+word was taken in the cycle before the first access cycle is still admitted
+and then counts as ``DROP_ROOM``, like every later frame.
 
 The two read channels share one line read every other cycle. The channel
 holding fewer prefetched lines goes first, the express channel on a tie. A
@@ -1075,7 +1086,14 @@ gives one, and the PCP otherwise. A frame longer than a nonzero maximum SDU
 (bytes without FCS) is discarded at its end and counted in
 ``STREAM_SDU_DISCARD``. With ``BLOCK_OVERSIZE`` set it also blocks the stream
 and raises ``STREAM_BLOCKED``. The stream stays blocked until software clears
-``BLOCKED``.
+``BLOCKED``. This holds also for a frame that its gate or recovery function
+discarded, because IEEE 802.1Q applies the maximum SDU ahead of the gate. A
+frame of a stream that was already blocked at its decision counts in
+``STREAM_SDU_DISCARD`` once, there, whatever its length.
+
+A frame is judged on the ``MAX_SDU`` read at its decision, also when
+``STREAM_FILTER`` changes before its end. Whether it blocks its stream
+follows ``BLOCK_OVERSIZE`` as it stands at its end.
 
 Stream gates
 ~~~~~~~~~~~~
@@ -1103,12 +1121,15 @@ effect. A lookup answers the current state when the frame arrived at or after
 that time, and the previous one otherwise. This is exact for every frame that
 arrived at most 928 ns before its lookup.
 
-ConfigChangeTime, the end of the old list (truncated, or extended up to
-``SG_ADMIN_CYCLE_EXT``) and time-step restarts follow the gate list engine's
+ConfigChangeTime, the end of the old list (truncated, or extended by the
+running list's ``SG_OPER_CYCLE_EXT``) and time-step restarts follow the gate
+list engine's
 rules (see "Config change", "End of the old list" and "Time steps"), through
-the same calculator, which serves the gate list engine first. An enabled
-instance with an empty list answers its admin state and internal priority
-value. A time step holds the running instances while they restart one after
+the same calculator, which serves the gate list engine first. Unlike a main
+list of the gate list engine, an empty list (``SG_ADMIN_LIST_LEN`` 0) is
+taken, and from its CCT the instance answers its admin state and internal
+priority value, as does any enabled instance with an empty list. A time
+step holds the running instances while they restart one after
 another (see Time-step restarts below).
 
 The updater keeps the old list's next event while a change is pending, so a
@@ -1128,8 +1149,9 @@ Every interval and the cycle time must be at least 1000 ns
 (``SgMinIntervalNs``). That covers the longest delay from a frame's arrival
 to its lookup (about 170 ns at 1 Gb/s) and one round of the updater, so two
 changes never fall between the two, and a lookup picks the current or the
-previous state exactly. A config change with a shorter interval is refused
-and counted in ``SG_CONFIG_CHANGE_ERROR``.
+previous state exactly. An entry that the cycle end cuts short must keep at
+least 1000 ns too. A config change that breaks either rule is refused and
+counted in ``SG_CONFIG_CHANGE_ERROR``.
 
 When ``CLOSED_INVALID_RX_ENABLE`` is set, a frame that finds the gate closed
 also sets ``CLOSED_INVALID_RX``, and the gate then stays closed until
@@ -1316,8 +1338,9 @@ number.
 Only frames of at least 17 bytes get a tag, because a C-tag is seen only
 after the length metadata has gone out with the first word. The tag costs
 the fabric one stall cycle, and one more when the frame's last word holds
-three or four bytes. A frame takes its number when its word at the insertion
-point is taken, and a ``SEQ_GEN`` write that lands in the same cycle leaves
+three or four bytes. A frame takes its number when the fabric word that holds
+the first byte after the tag is taken (bytes 12 to 15, or 16 to 19 behind a
+C-tag), and a ``SEQ_GEN`` write that lands in the same cycle leaves
 the function at 0 while the frame keeps the old number. Frames without
 ``seq_gen_valid`` pass with one cycle of latency and no stall.
 
