@@ -217,7 +217,10 @@ the first access cycle. A host set or step written with its first access
 cycle *S* + 1 is therefore asked for in cycle *S* + 2 and changes the
 synchronized time of edge *S* + 6, by the specification's latency of four
 edges. A new local increment is taken with the same latency, so the local
-clock advances by it from edge *S* + 6 on.
+clock advances by it from edge *S* + 6 on. The synchronized increment
+follows it through an increment job, from edge *S* + 26 on an idle
+arithmetic unit, and until then the two clocks run at different rates with y
+unchanged.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
