@@ -412,29 +412,39 @@ module tb_tsync;
   // started. After a release in cycle m the synchronizer's output rises at
   // edge m + 2, so the core is out of reset from cycle m + 2 on and the
   // first edge that the clock unit sees out of reset, its zero edge, is
-  // m + 3.
+  // m + 3. The core's synchronizer also asserts at edge m + 2 after rst_n
+  // falls in cycle m, and the core works normally in cycles m and m + 1.
+  // With time_rst_n low as well the core is in reset at once.
   task automatic assert_reset(input int c, input bit core, input bit time_unit);
     longint cycle;
     wait_negedge(c);
     cycle = edge_count[c];
     if (core) begin
       rst_n[c] = 1'b0;
-      core_reset_from_cycle[c] = cycle;
+      core_reset_from_cycle[c] = cycle + 2;
       core_out_of_reset_cycle[c] = NeverCycle;
-      cfg_ptp_tc[c] = 3'd7;
-      cfg_domain[c] = 8'd0;
-      for (int p = 0; p < NumPorts; p++) begin
-        if (msg_open[c][p]) msg_cut_pending[c][p] = 1'b1;
-        else msg_current[c][p] = null;
-        msg_offer_pending[c][p] = 1'b0;
-        msg_first_offer_after_reset[c][p] = -1;
-      end
     end
     if (time_unit) begin
       time_rst_n[c] = 1'b0;
       clock_model[c].reset_assert(cycle);
     end
+    if (!rst_n[c] && !time_rst_n[c] && core_reset_from_cycle[c] > cycle) begin
+      core_reset_from_cycle[c] = cycle;
+    end
   endtask
+
+  // Model state of a core that has just entered reset, before the monitors
+  // of its first cycle in reset
+  function automatic void enter_core_reset(input int c);
+    cfg_ptp_tc[c] = 3'd7;
+    cfg_domain[c] = 8'd0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (msg_open[c][p]) msg_cut_pending[c][p] = 1'b1;
+      else msg_current[c][p] = null;
+      msg_offer_pending[c][p] = 1'b0;
+      msg_first_offer_after_reset[c][p] = -1;
+    end
+  endfunction
 
   task automatic release_reset(input int c, input bit core, input bit time_unit,
                                output longint release_cycle);
@@ -598,6 +608,7 @@ module tb_tsync;
     next_edge_fs = edge_fs + clock_model[c].period_fs;
 
     if (cycle >= 0) begin
+      if (cycle == core_reset_from_cycle[c]) enter_core_reset(c);
       check_time_output(c, cycle);
       check_reset_outputs(c, cycle);
       for (int p = 0; p < NumPorts; p++) begin

@@ -39,14 +39,22 @@ module omp_tsync
   localparam int unsigned NumReq = num_requesters(CFG.num_ports);
   localparam int unsigned TickWidth = $clog2(CFG.tick_cycles);
 
-  // Resets
+  // Resets. rst_n alone is taken in on the clock when it falls as well as
+  // when it rises. Cleared at once, the strobes to the clock unit could
+  // change inside the capture window of its request registers, which run on
+  // through a core reset. With time_rst_n low too the clock unit is in reset
+  // itself, so both together clear the core at once, as at power-up.
   logic rst_core_n;
   logic rst_time_n;
+  logic rst_both_n;
 
-  omp_rst_sync u_rst_sync_core (
-      .clk_i (clk),
-      .rst_ni(rst_n),
-      .rst_no(rst_core_n)
+  assign rst_both_n = rst_n || time_rst_n;
+
+  omp_ts_rst_sync u_rst_sync_core (
+      .clk_i   (clk),
+      .clear_ni(rst_both_n),
+      .rst_ni  (rst_n),
+      .rst_no  (rst_core_n)
   );
 
   omp_rst_sync u_rst_sync_time (

@@ -1,12 +1,12 @@
 // Core reset on rst_n alone: the clock unit runs on with its increments and takes no step
 //
-// The quiet spell starts when rst_n falls while the clock unit runs, and ends
-// when the core is out of reset and the host writes or the Sync unit gives a
-// result, or when the clock unit is reset too. Through it the clock unit
-// must see no new increment, rate or step. Its registers may still take a
-// request of the cycle before the spell, so the increments are compared from
-// the second cycle of the spell and the step count from the fourth, when a
-// step asked for just before it has landed. From the sixth cycle on, the
+// The quiet spell starts when the core enters a reset on rst_n while the
+// clock unit runs, and ends when the core is out of reset and the host writes
+// or the Sync unit gives a result, or when the clock unit is reset too.
+// Through it the clock unit must see no new increment, rate or step. Its
+// registers may still take a request of the cycle before the spell, so the
+// increments are compared from the second cycle of the spell and the step
+// count from the fourth, when a step asked for just before it has landed. From the sixth cycle on, the
 // clock unit's pipeline holds only increments of the spell, and ptp_time_o
 // must advance by the whole nanoseconds of the synchronized increment or one
 // more.
@@ -15,7 +15,6 @@ module omp_ts_reset_check
   import omp_ts_pkg::*;
 (
     input logic               clk_i,
-    input logic               rst_ni,
     input logic               rst_core_ni,
     input logic               rst_time_ni,
     input omp_apb_req_t       apb_req_i,
@@ -40,7 +39,7 @@ module omp_ts_reset_check
   omp_time_t                ptp_time_q;
 
   assign new_cause = rst_core_ni && ((apb_req_i.psel && apb_req_i.pwrite) || sync_result_valid_i);
-  assign quiet = rst_time_ni && (!rst_ni || (quiet_q && !new_cause));
+  assign quiet = rst_time_ni && (!rst_core_ni || (quiet_q && !new_cause));
 
   always_ff @(posedge clk_i or negedge rst_time_ni) begin
     if (!rst_time_ni) begin

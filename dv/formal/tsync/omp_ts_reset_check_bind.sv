@@ -1,7 +1,6 @@
 // Reset checker on every time synchronization core
 bind omp_tsync omp_ts_reset_check u_reset_check (
     .clk_i      (clk),
-    .rst_ni     (rst_n),
     .rst_core_ni(rst_core_n),
     .rst_time_ni(rst_time_n),
     .apb_req_i  (apb_req_i),
