@@ -54,11 +54,12 @@ belongs to port *p*, whose portNumber on the wire is *p* + 1.
    * - ``rst_n``
      - in
      - 1
-     - Asynchronous reset of the core without its clock unit, active low
+     - Reset of the core without its clock unit, active low, asynchronous
+       and taken in on the clock
    * - ``time_rst_n``
      - in
      - 1
-     - Asynchronous reset of the clock unit, active low
+     - Asynchronous reset of the clock unit, active low, applied at once
    * - ``apb_req_i`` / ``apb_rsp_o``
      - in / out
      - struct
@@ -147,9 +148,34 @@ one. The specification's Message frames section gives the content.
 Resets
 ------
 
-``rst_n`` and ``time_rst_n`` are asynchronous and applied at once. Each is
-released inside the core two clock edges after it rises, so in the third
-cycle after ``rst_n`` rises an APB access offered in that cycle is taken.
+``time_rst_n`` is applied at once. ``rst_n`` alone is taken in on the clock,
+so that the clock unit never sees a request cleared between two edges. If
+``rst_n`` falls in cycle *m*, the core works normally in cycles *m* and
+*m* + 1 and is in reset from cycle *m* + 2. When ``rst_n`` falls close to
+edge *m* + 1 the core may enter reset a cycle later. A pulse on ``rst_n``
+must span two rising edges. While ``time_rst_n`` is low too, ``rst_n`` is
+applied at once, as at power-up. Each reset is released inside the core two
+clock edges after it rises, so in the third cycle after ``rst_n`` rises an
+APB access offered in that cycle is taken.
+
+A transfer at the ports in cycles *m* and *m* + 1 behaves as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Cycles *m* and *m* + 1
+     - From cycle *m* + 2 until the release
+   * - APB
+     - An access with PREADY high in these cycles completes. A write whose
+       first access cycle is *m* or *m* + 1 never completes, and the reset
+       clears the register it wrote. A write to ``LOCAL_INC_NS`` or
+       ``TIME_CMD`` whose first access cycle is *m* still reaches the clock
+       unit, and one in *m* + 1 does not.
+     - PREADY is low, so no transfer completes
+   * - ``msg_req_o`` / ``msg_rsp_i``
+     - A word with ``valid`` and ``ready`` high is taken as usual
+     - ``valid`` is low, and the frame in progress is cut
 
 A reset on ``rst_n`` resets everything but the clock unit. Until it is
 released:
@@ -159,10 +185,10 @@ released:
 * ``irq_o`` is low;
 * ``ptp_time_o`` runs on at the rate it had, without a step.
 
-A frame that a message stream was sending when ``rst_n`` fell is cut. That
-is the one case in which a frame of the core ends without its last word. A
-fabric that sees a ``first`` word while a frame from the core is unfinished
-must end the unfinished frame with error. After the reset every stream starts
+A frame that a message stream was sending when the core entered reset is
+cut. That is the one case in which a frame of the core ends without its last
+word. A fabric that sees a ``first`` word while a frame from the core is
+unfinished must end the unfinished frame with error. After the reset every stream starts
 again with a first word. Every register holds its reset value, except those
 that read the clock unit, which read what the clock unit holds.
 

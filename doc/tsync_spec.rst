@@ -729,7 +729,22 @@ inside the core two edges after it rises.
 A reset on ``rst_n`` alone resets the registers, the taps, the peer delay
 units, the frame builders and the arithmetic unit. The clock unit keeps
 running with the increments and rate it had, so ``ptp_time_o`` continues
-without a jump and the ports see no step. While the core is in reset,
+without a jump and the ports see no step.
+
+The clock unit's request registers sample strobes from the registers and
+the servo at every edge, and those strobes are reset by ``rst_n``. We
+therefore take ``rst_n`` in through two flops that also assert on the clock,
+and only their output resets the core. The core enters reset just after the
+second edge that samples ``rst_n`` low, so the strobes clear at a known edge
+and every path from them into the clock unit is timed. A request that was
+already in a strobe at that edge is taken by the clock unit at the next one,
+as without the reset. Metastability in the first flop can delay the entry by
+one edge, and a pulse on ``rst_n`` must span two rising edges to be seen.
+While ``time_rst_n`` is low as well, the flops are cleared at once, because
+the clock unit is then in reset itself. That is the case at power-up, when
+the clock may not run yet.
+
+While the core is in reset,
 ``apb_rsp_o.pready`` is low and ``msg_req_o.valid`` is low. A frame that a
 builder was sending when the reset came is cut. The builder never lets ``valid``
 drop inside a frame otherwise, and a fabric that sees a ``first`` word while a
