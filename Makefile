@@ -98,7 +98,7 @@ formal: | $(BUILD)
 
 # The same for the time synchronization core's setups alone
 TS_FORMAL_TASKS = $(foreach s,arith clock msg,tsync/$(s).sby:prove tsync/$(s).sby:cover) \
-  $(foreach s,service reset,tsync/$(s).sby:bmc tsync/$(s).sby:cover)
+  $(foreach s,service reset reset_edge,tsync/$(s).sby:bmc tsync/$(s).sby:cover)
 formal-tsync: | $(BUILD)
 	cd dv/formal && $(PYTHON) run_formal.py --build $(abspath $(BUILD))/formal_tsync --planted \
 	  $(TS_FORMAL_TASKS)

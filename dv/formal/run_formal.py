@@ -21,7 +21,7 @@ LIMIT_SECONDS = 900
 # One setup per property, each with a proof task (bmc or prove) and a cover
 REQUIRED = ["reassembly/reassembly.sby", "tx_gate.sby", "tx_wait.sby", "frer/frer.sby",
             "tsync/arith.sby", "tsync/service.sby", "tsync/clock.sby", "tsync/msg.sby",
-            "tsync/reset.sby"]
+            "tsync/reset.sby", "tsync/reset_edge.sby"]
 
 
 def sby_text(args):

@@ -1,0 +1,201 @@
+// Core reset proof between clock edges: one port, resets free at any step
+module omp_ts_reset_edge_formal
+  import omp_pkg::*;
+  import omp_ts_pkg::*;
+(
+    (* gclk *) input logic step_clk,
+    input logic        rst_i,
+    input logic        time_rst_i,
+    input logic        access_i,
+    input logic        write_i,
+    input logic [2:0]  register_i,
+    input logic [31:0] wdata_i
+);
+
+  localparam omp_ts_cfg_t Cfg = '{
+      num_ports: 1,
+      window_depth: 2,
+      tick_cycles: 16,
+      clock_period_ps: 1876
+  };
+  localparam int unsigned InitCycles = 3;
+
+  // Two solver steps per core cycle. The clock rises at every odd step, and
+  // the resets may change at any step, so also half way between two edges.
+  logic clk = 1'b0;
+
+  always_ff @(posedge step_clk) begin
+    clk <= !clk;
+  end
+
+  // Both resets for the first cycles, and later whenever the inputs ask
+  logic [1:0] init_count_q = '0;
+  logic       init;
+  logic       rst_n;
+  logic       time_rst_n;
+
+  assign init = init_count_q != 2'(InitCycles);
+
+  always_ff @(posedge clk) begin
+    if (init) begin
+      init_count_q <= init_count_q + 1'b1;
+    end
+  end
+
+  assign rst_n      = !init && !rst_i;
+  assign time_rst_n = !init && !time_rst_i;
+
+  // Host: CTRL, LOCAL_INC_FRAC, LOCAL_INC_NS, TRIM, SET_NS and TIME_CMD
+  function automatic logic [15:0] register_address(input logic [2:0] register);
+    case (register)
+      3'd0:    return 16'h0008;
+      3'd1:    return 16'h0040;
+      3'd2:    return 16'h0044;
+      3'd3:    return 16'h0058;
+      3'd4:    return 16'h0090;
+      default: return 16'h0098;
+    endcase
+  endfunction
+
+  omp_apb_req_t apb_req;
+  omp_apb_rsp_t apb_rsp;
+  logic         setup_q;
+  logic         access_q;
+
+  always_ff @(posedge clk) begin
+    if (init) begin
+      setup_q        <= 1'b0;
+      access_q       <= 1'b0;
+      apb_req.pwrite <= 1'b0;
+      apb_req.paddr  <= '0;
+      apb_req.pwdata <= '0;
+    end else if (setup_q) begin
+      setup_q  <= 1'b0;
+      access_q <= 1'b1;
+    end else if (access_q) begin
+      access_q <= !apb_rsp.pready;
+    end else if (access_i) begin
+      setup_q        <= 1'b1;
+      apb_req.pwrite <= write_i;
+      apb_req.paddr  <= register_address(register_i);
+      apb_req.pwdata <= wdata_i;
+    end
+  end
+
+  assign apb_req.psel    = setup_q || access_q;
+  assign apb_req.penable = access_q;
+  assign apb_req.pstrb   = 4'hF;
+  assign apb_req.pprot   = '0;
+
+  // One port with an idle link and a fabric that always takes words
+  omp_time_t       ptp_time;
+  omp_fab_tx_req_t msg_req;
+  omp_fab_tx_rsp_t msg_rsp;
+  logic            irq;
+
+  assign msg_rsp.ready = 1'b1;
+  assign msg_rsp.room  = '1;
+
+  omp_tsync #(
+      .CFG(Cfg)
+  ) u_dut (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .time_rst_n(time_rst_n),
+      .apb_req_i (apb_req),
+      .apb_rsp_o (apb_rsp),
+      .ptp_time_o(ptp_time),
+      .msg_req_o (msg_req),
+      .msg_rsp_i (msg_rsp),
+      .xgmii_tx_i(XgmiiIdleWord),
+      .tx_ce_i   (1'b0),
+      .tx_phase_i('0),
+      .xgmii_rx_i(XgmiiIdleWord),
+      .rx_ce_i   (1'b0),
+      .rx_phase_i('0),
+      .irq_o     (irq)
+  );
+
+  // The clock unit's requests and registers, one step back
+  typedef struct packed {
+    omp_ts_inc_load_t  inc_load;
+    omp_ts_rate_load_t rate_load;
+    omp_ts_step_t      step;
+  } requests_t;
+
+  typedef struct packed {
+    omp_ts_inc_t  local_inc;
+    omp_ts_inc_t  sync_inc;
+    omp_ts_rate_t rate;
+    omp_ts_step_t step;
+  } registers_t;
+
+  requests_t  requests;
+  registers_t registers;
+  requests_t  requests_q;
+  registers_t registers_q;
+  omp_time_t  ptp_time_q;
+  logic       clk_q;
+  logic       rst_n_q;
+  logic       started_q = 1'b0;
+  logic       rose;
+  logic       time_unit_running;
+
+  assign requests = '{
+          inc_load: u_dut.u_clock.inc_load_i,
+          rate_load: u_dut.u_clock.rate_load_i,
+          step: u_dut.u_clock.step_i
+      };
+  assign registers = '{
+          local_inc: u_dut.u_clock.local_inc_q,
+          sync_inc: u_dut.u_clock.sync_inc_q,
+          rate: u_dut.u_clock.rate_q,
+          step: u_dut.u_clock.step_q
+      };
+
+  always_ff @(posedge step_clk) begin
+    requests_q  <= requests;
+    registers_q <= registers;
+    ptp_time_q  <= ptp_time;
+    clk_q       <= clk;
+    rst_n_q     <= rst_n;
+    started_q   <= 1'b1;
+  end
+
+  assign rose = clk && !clk_q;
+  assign time_unit_running = u_dut.rst_time_n;
+
+  // Nothing the clock unit takes in or holds moves between two edges, unless
+  // its own reset asserts
+  always_comb begin
+    if (started_q && !rose && time_unit_running) begin
+      requests_on_edge_a : assert (requests == requests_q);
+      registers_on_edge_a : assert (registers == registers_q);
+      time_on_edge_a : assert (ptp_time == ptp_time_q);
+    end
+  end
+
+  // Reachability: rst_n falls half way through a cycle in which a request
+  // is on its way to the clock unit, and the core then enters reset with
+  // the clock unit running
+  logic falling_between;
+  logic cut_q;
+
+  assign falling_between = started_q && !rose && rst_n_q && !rst_n && time_unit_running;
+
+  always_ff @(posedge step_clk) begin
+    if (!started_q || !time_unit_running) begin
+      cut_q <= 1'b0;
+    end else if (falling_between && (requests.inc_load.valid || requests.rate_load.valid
+                                     || requests.step.valid)) begin
+      cut_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    cover_inc_load_cut_c : cover (falling_between && requests.inc_load.valid);
+    cover_step_cut_c : cover (falling_between && requests.step.valid);
+    cover_core_in_reset_c : cover (cut_q && !u_dut.rst_core_n && time_unit_running);
+  end
+
+endmodule
