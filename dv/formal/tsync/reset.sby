@@ -6,10 +6,10 @@
 # count stay as they were, and ptp_time_o advances by the whole nanoseconds
 # of the synchronized increment or one more (omp_ts_reset_check). The
 # arithmetic unit's answers are free, which widens what the servo can do.
-# bmc is bounded at depth 24. cover reaches a cut increment job at step 11, a
-# checked ptp_time_o after a cut host step at step 13 and the release of the
-# core after a cut host step, spell still quiet, at step 17, so the bmc runs
-# through all three.
+# bmc is bounded at depth 24. cover reaches the release of the core after a
+# cut increment job at step 9 and after a cut host step at step 10, spell
+# still quiet, and a checked ptp_time_o after a cut host step at step 13, so
+# the bmc runs through all three.
 
 [tasks]
 bmc
