@@ -73,10 +73,10 @@ elab: | $(BUILD)
 # testbench and set of defines. Line and branch coverage is merged into one
 # report and tallied apart: rtl/ from the port's runs with the cover points
 # of dv/tb/omp_cover.sv, and rtl/tsync/ from the core's runs. It fails on a
-# failed run, a port figure below 90% or a cover point without a hit. A core
-# figure below 90% is printed as an unmet target of the core and does not
-# fail it. Known failures are those of the lists, dv/unit/NAME/known and,
-# under Verilator alone, dv/coverage/known_verilator.tsv.
+# failed run, a figure of either block below 90%, a file of either block with
+# code but no coverage data, or a cover point without a hit. Known failures
+# are those of the lists, dv/unit/NAME/known and, under Verilator alone,
+# dv/coverage/known_verilator.tsv.
 VL_JOBS ?= $(shell nproc)
 VL_FILES = --rtl-f $(RTL_F) --macro-f $(MACRO_F) --tb-f $(TB_F) --ts-rtl-f $(TS_RTL_F)
 coverage: | $(BUILD)

@@ -1,7 +1,9 @@
 #!/usr/bin/env python3
 """Line, branch and cover point coverage of rtl/ from the top-level and unit testbenches of the
 port and of the time synchronization core, under Verilator. The core's figure over rtl/tsync/ is
-tallied from its own runs, apart from the port's.
+tallied from its own runs, apart from the port's. Each block must reach 90% of lines and branches
+with coverage data for every file that has code, and a failed run, a shortfall or missing data of
+either block makes the exit status 1.
 
 With --tests-only the same runs are only judged."""
 
@@ -691,17 +693,16 @@ def merge_and_report(results, build, rtl_f, ts_rtl_f, exclusions, errors):
     for name, line_figure, branch_figure in least_covered(core_files)[:10]:
         print(f"  {name:44} {line_figure:6.1f}% {branch_figure:6.1f}%")
     print()
-    unmet = []
+    core_problems = []
     if not core_passing:
-        unmet.append("no passing run of the core wrote coverage")
-    unmet += [f"{name}: no coverage data" for name in core_missing]
+        core_problems.append("no passing run of the core wrote coverage")
+    core_problems += [f"{name}: no coverage data" for name in core_missing]
     if core_line < TARGET:
-        unmet.append(f"line coverage {core_line:.1f}% is below {TARGET:.0f}%")
+        core_problems.append(f"line coverage {core_line:.1f}% is below {TARGET:.0f}%")
     if core_branch < TARGET:
-        unmet.append(f"branch coverage {core_branch:.1f}% is below {TARGET:.0f}%")
+        core_problems.append(f"branch coverage {core_branch:.1f}% is below {TARGET:.0f}%")
 
-    # Verdict. The core's figures are reported against their target but do
-    # not fail the run, its failed tests do.
+    # Verdict of both blocks
     unused = [row for row in port_unused if row in core_unused]
     problems += [f"exclusion matches no point: {row[0]} {row[1]}-{row[2]} {row[3]}"
                  for row in unused]
@@ -722,11 +723,11 @@ def merge_and_report(results, build, rtl_f, ts_rtl_f, exclusions, errors):
           f" (summary in {build / 'summary.txt'})")
     print(f"time synchronization core: line coverage {core_line:.1f}%, branch coverage"
           f" {core_branch:.1f}%, target {TARGET:.0f}% (summary in {build / 'summary_tsync.txt'})")
-    for problem in unmet:
-        print(f"UNMET time synchronization core target: {problem}")
     for problem in problems:
         print(f"FAIL {problem}")
-    return 1 if problems else 0
+    for problem in core_problems:
+        print(f"FAIL time synchronization core: {problem}")
+    return 1 if problems or core_problems else 0
 
 
 def main():
