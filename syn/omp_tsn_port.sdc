@@ -5,7 +5,7 @@ set clk_period 1876
 create_clock -name clk -period $clk_period [get_ports -quiet {clk clk_i}]
 
 # Port budgets
-# Neighbours (fabric, PCS, time base, APB master) launch and capture on clk
+# Neighbours (fabric, PCS, APB master) launch and capture on clk
 # and spend up to 30% of the period on their own side of each port. Their
 # earliest change comes 5% after the edge, and the receiver wants our
 # outputs held for 5% after it.
@@ -18,8 +18,33 @@ set_input_delay -min $io_min -clock clk $data_inputs
 set_output_delay -max $io_max -clock clk [all_outputs]
 set_output_delay -min [expr {-$io_min}] -clock clk [all_outputs]
 
+# Time bus and transmit taps
+# ptp_time_i comes from the time synchronization core, and the core also taps
+# xgmii_tx_o on its way to the PCS. Both buses cross the chip and are
+# registered next to the pin at each end, so we split the period three ways:
+# 35% for the sending block from its clock edge to its pin, 45% for the route
+# and the clock skew between the blocks, and 20% for the receiving block from
+# its pin to its registers. The sender needs the larger share because its own
+# clock tree takes about 250 ps of it before the register launches, while the
+# receiver's tree only adds to its time. The core's constraints use the same
+# split. The hold budgets stay those of the other ports, because the route
+# only delays the earliest change, as long as the skew between the blocks
+# stays below the route's own shortest delay.
+set send_share  [expr {0.35 * $clk_period}]
+set route_share [expr {0.45 * $clk_period}]
+set time_in [get_ports {ptp_time_i*}]
+set tx_word [get_ports {xgmii_tx_o*}]
+
+set_input_delay -max [expr {$send_share + $route_share}] -clock clk $time_in
+set_output_delay -max [expr {$clk_period - $send_share}] -clock clk $tx_word
+
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
+
+# The transmit word feeds the PCS and a branch towards the core. We take each
+# branch as 50 um of signal wire (0.17 fF/um) ending in a repeater of 1 fF.
+set branch_load [expr {50 * 0.17 + 1.0}]
+set_load [expr {2 * $branch_load}] $tx_word
 
 # Reset tree
 # The synchronized reset reaches every register and stays unbuffered until

@@ -18,22 +18,35 @@ set_input_delay -min $io_min -clock clk $data_inputs
 set_output_delay -max $io_max -clock clk [all_outputs]
 set_output_delay -min [expr {-$io_min}] -clock clk [all_outputs]
 
-# The transmit taps watch the word that each port drives to its PCS. The
-# port's own constraints let that word settle as late as 30% before the edge
-# and hold it for 5% after, so we take it 70% into the cycle.
-set tx_word [get_ports {xgmii_tx_i*}]
-set_input_delay -max [expr {$clk_period - $io_max}] -clock clk $tx_word
-set_input_delay -min $io_min -clock clk $tx_word
-
-# Every port times ptp_time_i as arriving 30% into the cycle, so ptp_time_o
-# must reach their pins by then, the wire across the chip included. Its
-# earliest change must come 5% after the edge, as for the other outputs.
+# Time bus and transmit taps
+# ptp_time_o drives ptp_time_i of every port, and xgmii_tx_i taps the word
+# that each port drives to its PCS. Both buses cross the chip and are
+# registered next to the pin at each end, so we split the period three ways:
+# 35% for the sending block from its clock edge to its pin, 45% for the route
+# and the clock skew between the blocks, and 20% for the receiving block from
+# its pin to its registers. The sender needs the larger share because its own
+# clock tree takes about 250 ps of it before the register launches, while the
+# receiver's tree only adds to its time. The port's constraints use the same
+# split. The hold budgets stay those of the other ports, because the route
+# only delays the earliest change, as long as the skew between the blocks
+# stays below the route's own shortest delay.
+set send_share  [expr {0.35 * $clk_period}]
+set route_share [expr {0.45 * $clk_period}]
 set time_out [get_ports {ptp_time_o*}]
-set_output_delay -max [expr {$clk_period - $io_max}] -clock clk $time_out
-set_output_delay -min [expr {-$io_min}] -clock clk $time_out
+set tx_word [get_ports {xgmii_tx_i*}]
+
+set_output_delay -max [expr {$clk_period - $send_share}] -clock clk $time_out
+set_input_delay -max [expr {$send_share + $route_share}] -clock clk $tx_word
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
+
+# The time bus splits at our pin into one branch per port, four at the
+# default size. We take each branch as 50 um of signal wire (0.17 fF/um)
+# ending in a repeater of 1 fF.
+set port_count 4
+set branch_load [expr {50 * 0.17 + 1.0}]
+set_load [expr {$port_count * $branch_load}] $time_out
 
 # Reset tree
 # Both synchronized resets stay unbuffered until placement, so recovery and
