@@ -196,6 +196,58 @@ of a frame that cuts through. ``valid`` is low while the block is in reset.
 
 The metadata is valid with ``first`` and held over the frame.
 
+Pin timing
+~~~~~~~~~~
+
+Every port but ``clk`` is timed against ``clk``. The blocks around the port
+(fabric, PCS, APB master) are given 30% of the period on their side of a pin,
+so an input arrives 30% into the cycle and an output must settle 30% before
+the next edge.
+
+``ptp_time_i`` and ``xgmii_tx_o`` are different, because they run across the
+chip to and from the time synchronization core. Both ends register these
+buses next to the pin, and we split the period three ways: the sending block
+has 35% from its clock edge to its pin, the route and the clock skew between
+the two blocks have 45%, and the receiving block has 20% from its pin to its
+registers. The sender gets the larger share because its own clock tree takes
+about 250 ps of it before the register launches.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Latest change at the pin
+     - Earliest change at the pin
+     - Load or driver
+   * - Other inputs
+     - 30% (563 ps) after the edge
+     - 5% (94 ps) after the edge
+     - Driven by a BUFx2
+   * - ``ptp_time_i``
+     - 80% (1501 ps) after the edge
+     - 5% (94 ps) after the edge
+     - Driven by a BUFx2
+   * - Other outputs
+     - 70% (1313 ps) after the edge
+     - 5% (94 ps) after the edge
+     - 2 fF
+   * - ``xgmii_tx_o``
+     - 35% (657 ps) after the edge
+     - 5% (94 ps) after the edge
+     - 19 fF
+
+Note that ``ptp_time_i`` leaves only 375 ps inside the port, so it must go
+straight into registers (the gate list engine's ``ptp_time_q`` and the first
+time registers of selection and the classifier), with at most a load enable
+in front of them. Any arithmetic on the time belongs after those registers.
+
+``xgmii_tx_o`` comes straight from the encoder's output register. Its load is
+two branches, one to the PCS and one towards the core's tap, each taken as
+50 um of wire ending in a repeater. The PCS sits next to the port and so sees
+the word long before it needs it. The hold budget of 5% holds across the
+route as long as the clock skew between the two blocks stays below the
+route's shortest delay, which is left to the chip's own timing.
+
 Reset
 -----
 

@@ -144,6 +144,54 @@ offered, ``valid`` stays high and every field is held until the word is
 taken, and the words that follow are offered back to back until the last
 one. The specification's Message frames section gives the content.
 
+Pin timing
+~~~~~~~~~~
+
+Every port but ``clk`` is timed against ``clk``. The PCS, the fabric, the APB
+master and the interrupt controller are given 30% of the period on their side
+of a pin, as the port assumes of them, so an input arrives 30% into the cycle
+and an output must settle 30% before the next edge.
+
+``ptp_time_o`` and ``xgmii_tx_i`` are different, because they run across the
+chip to and from the ports. Both ends register these buses next to the pin,
+and the period is split as in the port: the sending block has 35% from its
+clock edge to its pin, the route and the clock skew between the two blocks
+have 45%, and the receiving block has 20% from its pin to its registers.
+The sender gets the larger share because its own clock tree takes about
+250 ps of it before the register launches.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Latest change at the pin
+     - Earliest change at the pin
+     - Load or driver
+   * - Other inputs
+     - 30% (563 ps) after the edge
+     - 5% (94 ps) after the edge
+     - Driven by a BUFx2
+   * - ``xgmii_tx_i``
+     - 80% (1501 ps) after the edge
+     - 5% (94 ps) after the edge
+     - Driven by a BUFx2
+   * - Other outputs
+     - 70% (1313 ps) after the edge
+     - 5% (94 ps) after the edge
+     - 2 fF
+   * - ``ptp_time_o``
+     - 35% (657 ps) after the edge
+     - 5% (94 ps) after the edge
+     - 38 fF
+
+``ptp_time_o`` comes straight from the clock unit's ``ptp_time_q``. It splits
+at the pin into one branch per port, each taken as 50 um of wire ending in a
+repeater, so the load is that of four branches at the default size. The taps
+take ``xgmii_tx_i`` into the frame tracker's input register with only the
+enable in front of it. The hold budget of 5% holds across the route as long
+as the clock skew between the blocks stays below the route's shortest delay,
+which is left to the chip's own timing.
+
 Resets
 ------
 
