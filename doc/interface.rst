@@ -299,7 +299,8 @@ Addresses are byte addresses. *c* is a traffic class (0 to 7), *k* a sub-list
      - ``Q_MAX_SDU[c]``
      - RW
      - 1524
-     - [10:0] queueMaxSDU in bytes, frame without FCS
+     - [10:0] queueMaxSDU in bytes, frame without FCS. 0 takes the MAC's
+       largest SDU of 1524 bytes
    * - 0x0180 + 4c
      - ``DROP_SDU[c]``
      - counter

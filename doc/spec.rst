@@ -121,6 +121,15 @@ A class offers its next frame only once the frame before it has left its read
 channel, so order holds even when ``SEL_CTRL`` moves a class between the MACs
 while one of its frames is suspended.
 
+A ``Q_MAX_SDU`` of 0 gives the class no limit of its own, as queueMaxSDU 0
+does in IEEE 802.1Q. The queue then takes the largest SDU of the port's MAC,
+which is 1524 bytes (``CFG.max_frame_bytes`` less the FCS), so a class with
+``Q_MAX_SDU`` 0 behaves exactly as one with ``Q_MAX_SDU`` 1524. Like every
+``Q_MAX_SDU`` value this counts the frame as the fabric's ``len`` does, without
+FCS and with any VLAN tag and the R-tag that sequence generation inserts. For
+example, with ``Q_MAX_SDU`` 0 a 1524-byte frame passes, a 1525-byte frame counts
+as ``DROP_SDU``, and a frame without a length needs room for 191 lines.
+
 When the fabric gives a length, the limit is the smaller of that length and
 ``Q_MAX_SDU``, and a frame that runs past its stated length counts as
 ``DROP_SDU``. A cut-through frame cut for its length ends at the last whole

@@ -59,6 +59,7 @@
 #define OMP_Q_PART_SIZE_SHIFT               16u
 #define OMP_Q_PART_SIZE_MASK                0x1FFF0000u
 
+/* Bytes without FCS. 0 takes the MAC's largest SDU of 1524 bytes */
 #define OMP_Q_MAX_SDU(c)                    (0x0140u + 4u * (c))
 #define OMP_Q_MAX_SDU_RESET                 1524u
 #define OMP_Q_MAX_SDU_SHIFT                 0u
