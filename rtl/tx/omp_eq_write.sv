@@ -72,16 +72,17 @@ module omp_eq_write
   stage_t stage_in, head;
   logic stage_push, stage_ready, head_valid, head_pop;
   logic [$clog2(StageDepth+1)-1:0] stage_count;
-  logic [LenWidth-4:0] limit_lines;
+  logic [FrameLinesWidth-1:0] limit_lines;
   logic [LenWidth-1:0] frame_limit;
   logic [LenWidth-1:0] class_sdu;
 
   // The line need is worked out here from the register values, because the
   // registered per-class copies are not valid yet in the first cycle after
   // reset, when the fabric may already offer a word
-  assign class_sdu   = max_sdu_i[fab_req_i.tc];
+  assign class_sdu = max_sdu_i[fab_req_i.tc];
   assign frame_limit = fab_req_i.len_valid ? fab_req_i.len : class_sdu;
-  assign limit_lines = frame_limit[LenWidth-1:3] + (LenWidth - 3)'(frame_limit[2:0] != '0);
+  assign limit_lines = FrameLinesWidth'(frame_limit[LenWidth-1:3])
+      + FrameLinesWidth'(frame_limit[2:0] != '0);
 
   always_comb begin
     stage_in             = '0;

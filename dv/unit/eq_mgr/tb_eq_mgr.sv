@@ -842,6 +842,56 @@ module tb_eq_mgr;
     ctrl.ct_enable = '0;
   endtask
 
+  // Q_MAX_SDU 2041 to 2047 needs 256 lines. One class is held while it
+  // fills, first with frames of no stated length and then with stated lengths
+  // of 2041 to 2047, so only frames that really fit may be admitted.
+  task automatic phase_sdu_full_lines();
+    int unsigned cls = $urandom_range(0, 7);
+    int unsigned first_id;
+    default_knobs();
+    send_class = '0;
+    send_class[cls] = 1'b1;
+    hold_class[cls] = 1'b1;
+    ctrl.max_sdu[cls] = 11'($urandom_range(2041, 2047));
+    error_pct = 0;
+    liar_pct = 0;
+    ct_pct = 0;
+    flush_pct = 0;
+    dry_flush_pct = 0;
+    gap_pct = 0;
+    frame_gap_max = 0;
+    lenvalid_pct = 0;
+    len_min = 60;
+    len_max = 400;
+    first_id = next_id;
+    while (next_id - first_id < 60) run_cycles(1);
+    fabric_on = 1'b0;
+    while (tx_frame != null) run_cycles(1);
+    run_cycles(40);
+    hold_class = '0;
+    drain("sdu of 256 lines, no length");
+    default_knobs();
+    send_class = '0;
+    send_class[cls] = 1'b1;
+    hold_class[cls] = 1'b1;
+    error_pct = 0;
+    liar_pct = 0;
+    ct_pct = 0;
+    flush_pct = 0;
+    dry_flush_pct = 0;
+    lenvalid_pct = 100;
+    len_min = 2041;
+    len_max = 2047;
+    ctrl.max_sdu[cls] = 11'd2047;
+    run_cycles(8000);
+    fabric_on = 1'b0;
+    while (tx_frame != null) run_cycles(1);
+    run_cycles(40);
+    hold_class = '0;
+    drain("stated lengths of 256 lines");
+    ctrl.max_sdu[cls] = 11'd1524;
+  endtask
+
   // Cut-through from slow sources, with errors and underrun flushes
   task automatic phase_cut_through();
     default_knobs();
@@ -1042,6 +1092,7 @@ module tb_eq_mgr;
     phase_random(400000);
     repeat (4) phase_full_queue();
     repeat (4) phase_sdu();
+    repeat (4) phase_sdu_full_lines();
     repeat (6) phase_cut_through();
     repeat (6) phase_enable_toggle();
     repeat (6) phase_reset_in_traffic();
