@@ -101,8 +101,8 @@ module omp_eq_mgr
         slot_last_q[c] <= SlotWidth'(ctrl_i.base[c] >> LinesPerSlotLog2)
             + SlotWidth'(ctrl_i.size[c] >> LinesPerSlotLog2) - 1'b1;
         size_q[c] <= ctrl_i.size[c];
-        sdu_lines_q[c] <= FillWidth'(ctrl_i.max_sdu[c][LenWidth-1:3])
-            + FillWidth'(ctrl_i.max_sdu[c][2:0] != '0);
+        sdu_lines_q[c] <= (ctrl_i.max_sdu[c] == '0) ? FillWidth'((CFG.max_frame_bytes - FcsBytes + 7) / 8)
+            : FillWidth'(ctrl_i.max_sdu[c][LenWidth-1:3]) + FillWidth'(ctrl_i.max_sdu[c][2:0] != '0);
         slots_q[c] <= SlotCountWidth'(ctrl_i.size[c] >> LinesPerSlotLog2);
       end
     end

@@ -47,6 +47,7 @@ module omp_eq_write
   localparam int unsigned OpDepth = 4;
   localparam int unsigned WordIdxWidth = LenWidth - 2;
   localparam int unsigned ByteCountWidth = LenWidth + 1;
+  localparam logic [LenWidth-1:0] MacSduBytes = LenWidth'(CFG.max_frame_bytes - FcsBytes);
 
   // Staging entry, with the admission numbers worked out on the way in
   typedef struct packed {
@@ -78,8 +79,9 @@ module omp_eq_write
 
   // The line need is worked out here from the register values, because the
   // registered per-class copies are not valid yet in the first cycle after
-  // reset, when the fabric may already offer a word
-  assign class_sdu = max_sdu_i[fab_req_i.tc];
+  // reset, when the fabric may already offer a word. A Q_MAX_SDU of 0 takes
+  // the MAC's largest SDU.
+  assign class_sdu = (max_sdu_i[fab_req_i.tc] == '0) ? MacSduBytes : max_sdu_i[fab_req_i.tc];
   assign frame_limit = fab_req_i.len_valid ? fab_req_i.len : class_sdu;
   assign limit_lines = FrameLinesWidth'(frame_limit[LenWidth-1:3])
       + FrameLinesWidth'(frame_limit[2:0] != '0);

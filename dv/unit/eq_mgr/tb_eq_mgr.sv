@@ -5,6 +5,7 @@ module tb_eq_mgr;
   localparam realtime HalfPeriod = 0.938ns;
   localparam int unsigned WatchdogCycles = 10_000_000;
   localparam int unsigned SettleCycles = 40;
+  localparam int unsigned MacSduBytes = 1524;
 
   // Frame kinds by what the queue manager must do with them
   typedef enum int {
@@ -208,7 +209,7 @@ module tb_eq_mgr;
 
   // Classify at the first word, from the control the DUT sees then
   function automatic void classify(frame_c f);
-    int unsigned sdu = ctrl.max_sdu[f.cls];
+    int unsigned sdu = (ctrl.max_sdu[f.cls] == '0) ? MacSduBytes : ctrl.max_sdu[f.cls];
     int unsigned bytes;
     f.ct = f.ct_eligible && ctrl.ct_enable[f.cls];
     f.enable_at_first = ctrl.enable;
@@ -892,6 +893,17 @@ module tb_eq_mgr;
     ctrl.max_sdu[cls] = 11'd1524;
   endtask
 
+  // Q_MAX_SDU 0 leaves the MAC's largest SDU as the limit
+  task automatic phase_sdu_zero();
+    default_knobs();
+    ctrl.max_sdu   = '0;
+    ctrl.ct_enable = 8'b1110_0000;
+    run_cycles(60000);
+    drain("max sdu 0");
+    for (int c = 0; c < NumClasses; c++) ctrl.max_sdu[c] = 11'd1524;
+    ctrl.ct_enable = '0;
+  endtask
+
   // Cut-through from slow sources, with errors and underrun flushes
   task automatic phase_cut_through();
     default_knobs();
@@ -1093,6 +1105,7 @@ module tb_eq_mgr;
     repeat (4) phase_full_queue();
     repeat (4) phase_sdu();
     repeat (4) phase_sdu_full_lines();
+    repeat (2) phase_sdu_zero();
     repeat (6) phase_cut_through();
     repeat (6) phase_enable_toggle();
     repeat (6) phase_reset_in_traffic();
