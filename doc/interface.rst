@@ -289,7 +289,8 @@ Addresses are byte addresses. *c* is a traffic class (0 to 7), *k* a sub-list
      - RW
      - 0x00000801
      - [0] ``ENABLE``, [15:8] ``CT_THRESHOLD`` in words, [23:16]
-       ``CT_ENABLE`` per class
+       ``CT_ENABLE`` per class. Clearing ``ENABLE`` drops the queued frames
+       uncounted, and frames already started leave whole
    * - 0x0120 + 4c
      - ``Q_PART[c]``
      - RW

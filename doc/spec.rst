@@ -137,8 +137,13 @@ word before the one that went over, with ``error`` on that word.
 
 After ``ENABLE`` falls, frames already queued are dropped without being
 counted, and a frame in the middle of reception counts as ``DROP_ROOM``. The
-queues restart once both read channels are idle, and partitions must be
-written at least one cycle before ``ENABLE`` rises.
+queues stop and withdraw every head in the first cycle that shows ``ENABLE``
+low. Selection registers its start, so a start decided in the cycle before
+can meet a withdrawn head. Selection then cancels it towards the queues and
+the MAC merge alike, and the frame is dropped with the others. A frame that
+had started before leaves whole. The queues restart once both read channels
+are idle, and partitions must be written at least one cycle before
+``ENABLE`` rises.
 
 The two read channels share one line read every other cycle. The channel
 holding fewer prefetched lines goes first, the express channel on a tie. A

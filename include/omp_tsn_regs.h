@@ -43,6 +43,7 @@
 /* Egress queues, c is the traffic class 0 to 7 */
 #define OMP_NUM_CLASSES                     8u
 
+/* Clearing ENABLE drops the queued frames uncounted */
 #define OMP_EQ_CTRL                         0x0100u
 #define OMP_EQ_CTRL_RESET                   0x00000801u
 #define OMP_EQ_CTRL_ENABLE_SHIFT            0u

@@ -430,7 +430,8 @@ module omp_eq_mgr
     end
   end
 
-  // Offer to selection, registered
+  // Offer to selection, registered. It falls with ENABLE, in the cycle that
+  // run_q falls, and selection withdraws a start whose head has gone.
   logic thr_met;
   omp_head_t [NumClasses-1:0] head_q_out;
 
@@ -443,11 +444,12 @@ module omp_eq_mgr
       for (int unsigned c = 0; c < NumClasses; c++) begin
         if (bypass[c]) begin
           // A whole frame is offered at once, an open one from the next cycle
-          head_q_out[c].valid <= !busy_head[c] && op.desc.complete && !op.desc.error;
+          head_q_out[c].valid <= ctrl_i.enable && !busy_head[c] && op.desc.complete
+              && !op.desc.error;
           head_q_out[c].len <= op.desc.len;
           head_q_out[c].cut_through <= op.desc.cut_through;
         end else begin
-          head_q_out[c].valid <= run_q && head_valid_q[c] && !pop[c] && !discard[c]
+          head_q_out[c].valid <= run_q && ctrl_i.enable && head_valid_q[c] && !pop[c] && !discard[c]
               && !busy_head[c]
               && (head_q[c].complete ? !head_q[c].error : (head_q[c].cut_through && thr_met));
           head_q_out[c].len <= head_q[c].len;
@@ -571,6 +573,8 @@ module omp_eq_mgr
     start_on_valid_head_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         start_i[m].valid |-> head_o[start_i[m].tc].valid);
+    start_on_running_queue_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) start_i[m].valid |-> run_q);
     start_on_free_channel_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni) start_i[m].valid |-> chan_free[m]);
   end
@@ -603,7 +607,8 @@ module omp_eq_mgr
     logic [LenWidth-1:0] len_q;
     logic cut_through_q;
 
-    assign withdraw = !run_q || (head_valid_q[c] && head_q[c].complete && head_q[c].error);
+    assign withdraw = !run_q || !ctrl_i.enable
+        || (head_valid_q[c] && head_q[c].complete && head_q[c].error);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

@@ -410,10 +410,24 @@ module omp_tx_sel
     end
   end
 
-  assign cmd_o = cmd_q;
-  assign start_o[MacExpress].valid = cmd_q.emac_start;
+  // A start goes out only while its head is still offered. A head withdrawn in
+  // the cycle after the decision (ENABLE cleared, or a cut-through frame that
+  // failed) cancels the start towards both the queues and the MAC merge.
+  logic emac_start;
+  logic pmac_start;
+
+  assign emac_start = cmd_q.emac_start && head_i[cmd_q.emac_tc].valid;
+  assign pmac_start = cmd_q.pmac_start && head_i[cmd_q.pmac_tc].valid;
+
+  always_comb begin
+    cmd_o = cmd_q;
+    cmd_o.emac_start = emac_start;
+    cmd_o.pmac_start = pmac_start;
+  end
+
+  assign start_o[MacExpress].valid = emac_start;
   assign start_o[MacExpress].tc = cmd_q.emac_tc;
-  assign start_o[MacPreempt].valid = cmd_q.pmac_start;
+  assign start_o[MacPreempt].valid = pmac_start;
   assign start_o[MacPreempt].tc = cmd_q.pmac_tc;
   assign evt_o.abandon = cmd_q.pmac_abandon;
 
@@ -479,6 +493,13 @@ module omp_tx_sel
   pmac_left_suspension_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cmd_o.pmac_resume || cmd_o.pmac_abandon |-> ##[1:2] !mm_stat_i.pmac_suspended);
+
+  // Starts only on an offered head
+  for (genvar m = 0; m < NumMacs; m++) begin : g_start_sva
+    start_on_head_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        start_o[m].valid |-> head_i[start_o[m].tc].valid);
+  end
 
   // Outputs
   outputs_known_a :

@@ -937,6 +937,11 @@ module tb_eq_mgr;
       for (int i = 0; i < expect_q[c].size(); i++) expect_q[c][i].toggled = 1'b1;
     end
     cov_toggles++;
+    // The offers fall at the edge that stops the queues, so selection never
+    // meets a stopped queue with an offered head
+    @(posedge clk);
+    #1ps;
+    if (any_head()) fail("head offered in the first cycle of stopped queues");
     fabric_on = 1'b1;
     run_cycles(2000);
     for (int c = 0; c < NumClasses; c++) begin

@@ -316,6 +316,9 @@ module tb_tx_sel;
   task automatic model_check();
     omp_sel_cmd_t e;
     e = exp_cmd;
+    // A head that vanishes without a pop cancels the start decided on it
+    e.emac_start = e.emac_start && head[e.emac_tc].valid;
+    e.pmac_start = e.pmac_start && head[e.pmac_tc].valid;
     if (exp_abandon_free && cmd.pmac_abandon) begin
       e.pmac_abandon = 1'b1;
       if (e.pmac_resume) begin
@@ -931,6 +934,27 @@ module tb_tx_sel;
     if (!(cmd.emac_start && cmd.emac_tc == 7)) fail("head ready to start took more than a cycle");
   endtask
 
+  // A head withdrawn in the cycle after the decision, as when ENABLE is
+  // cleared, cancels the start towards the queues and the MAC merge alike
+  task automatic case_withdrawn_head(int c);
+    int mac = (c >= 4) ? MacExpress : MacPreempt;
+    bit decided = 1'b0;
+    quiet(Speed10G, 2'd0);
+    n_head[c] = '{valid: 1'b1, len: 11'd100, cut_through: 1'b0};
+    for (int i = 0; i < 4 && !decided; i++) begin
+      tick();
+      #(ClockPs * 1ps / 8);
+      decided = start[mac].valid;
+    end
+    if (!decided) fail($sformatf("class %0d did not start", c));
+    n_head[c] = '0;
+    head <= n_head;
+    #(ClockPs * 1ps / 8);
+    if (start[mac].valid || cmd.emac_start || cmd.pmac_start)
+      fail($sformatf("class %0d started after its head was withdrawn", c));
+    run(2);
+  endtask
+
   // Reset in the middle of traffic. The queues and the MAC merge share the
   // reset, so the stubs start empty, and the model restarts from the reset
   // values of the DUT's registers.
@@ -1056,6 +1080,8 @@ module tb_tx_sel;
     case_abandon_now();
     case_express_burst();
     case_latency();
+    case_withdrawn_head(6);
+    case_withdrawn_head(2);
 
     // Random phases, with the stat latency of the MAC merge and the pop
     // latency of the queues at one or two cycles
