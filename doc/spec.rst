@@ -124,6 +124,15 @@ A class offers its next frame only once the frame before it has left its read
 channel, so order holds even when ``SEL_CTRL`` moves a class between the MACs
 while one of its frames is suspended.
 
+A ``Q_MAX_SDU`` of 0 gives the class no limit of its own, as queueMaxSDU 0
+does in IEEE 802.1Q. The queue then takes the largest SDU of the port's MAC,
+which is 1524 bytes (``CFG.max_frame_bytes`` less the FCS), so a class with
+``Q_MAX_SDU`` 0 behaves exactly as one with ``Q_MAX_SDU`` 1524. Like every
+``Q_MAX_SDU`` value this counts the frame as the fabric's ``len`` does, without
+FCS and with any VLAN tag and the R-tag that sequence generation inserts. For
+example, with ``Q_MAX_SDU`` 0 a 1524-byte frame passes, a 1525-byte frame counts
+as ``DROP_SDU``, and a frame without a length needs room for 191 lines.
+
 When the fabric gives a length, the limit is the smaller of that length and
 ``Q_MAX_SDU``, and a frame that runs past its stated length counts as
 ``DROP_SDU``. A cut-through frame cut for its length ends at the last whole
@@ -131,8 +140,13 @@ word before the one that went over, with ``error`` on that word.
 
 After ``ENABLE`` falls, frames already queued are dropped without being
 counted, and a frame in the middle of reception counts as ``DROP_ROOM``. The
-queues restart once both read channels are idle, and partitions must be
-written at least one cycle before ``ENABLE`` rises.
+queues stop and withdraw every head in the first cycle that shows ``ENABLE``
+low. Selection registers its start, so a start decided in the cycle before
+can meet a withdrawn head. Selection then cancels it towards the queues and
+the MAC merge alike, and the frame is dropped with the others. A frame that
+had started before leaves whole. The queues restart once both read channels
+are idle, and partitions must be written at least one cycle before
+``ENABLE`` rises.
 
 A frame is judged on ``ENABLE`` as it stands when its first word reaches the
 queue manager, two cycles after the fabric takes it (later while ``ready``

@@ -43,6 +43,7 @@
 /* Egress queues, c is the traffic class 0 to 7 */
 #define OMP_NUM_CLASSES                     8u
 
+/* Clearing ENABLE drops the queued frames uncounted */
 #define OMP_EQ_CTRL                         0x0100u
 #define OMP_EQ_CTRL_RESET                   0x00000801u
 #define OMP_EQ_CTRL_ENABLE_SHIFT            0u
@@ -59,6 +60,7 @@
 #define OMP_Q_PART_SIZE_SHIFT               16u
 #define OMP_Q_PART_SIZE_MASK                0x1FFF0000u
 
+/* Bytes without FCS. 0 takes the MAC's largest SDU of 1524 bytes */
 #define OMP_Q_MAX_SDU(c)                    (0x0140u + 4u * (c))
 #define OMP_Q_MAX_SDU_RESET                 1524u
 #define OMP_Q_MAX_SDU_SHIFT                 0u
