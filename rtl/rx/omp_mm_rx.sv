@@ -59,6 +59,8 @@ module omp_mm_rx
     logic        smd_error;
     logic        code_error;
     logic        started;
+    logic        refused;
+    logic        refused_term;
     logic [31:0] crc;
     logic        fcs_ok;
     logic        mcrc_ok;
@@ -84,6 +86,8 @@ module omp_mm_rx
   logic                           dec_smd_error;
   logic                           dec_code_error;
   logic                           dec_started;
+  logic                           dec_refused;
+  logic                           dec_refused_term;
   omp_rx_tap_t [NumMacs-1:0]      dec_taps;
   logic        [NumMacs-1:0][1:0] tap_current;
 
@@ -113,6 +117,8 @@ module omp_mm_rx
       .smd_error_o   (dec_smd_error),
       .code_error_o  (dec_code_error),
       .started_o     (dec_started),
+      .refused_o     (dec_refused),
+      .refused_term_o(dec_refused_term),
       .tap_o         (dec_taps),
       .tap_current_o (tap_current)
   );
@@ -218,6 +224,10 @@ module omp_mm_rx
       hold_rec.code_error   = dec_code_error;
       hold_rec.started      = dec_started;
     end
+
+    // A refused start word right after an end rides on the tail
+    hold_rec.refused      = dec_refused;
+    hold_rec.refused_term = dec_refused_term;
   end
 
   record_t hold_q;
@@ -326,6 +336,7 @@ module omp_mm_rx
   kind_e                                                  kind_q;
   logic          [               1:0]                     tap_id_q;
   logic                                                   zeros_q;
+  logic                                                   code_error_owed_q;
   logic          [       NumMacs-1:0]                     delivered_q;
   logic          [       NumMacs-1:0][ByteCountWidth-1:0] frame_bytes_q;
 
@@ -339,6 +350,8 @@ module omp_mm_rx
   kind_e                                                  kind_d;
   logic          [               1:0]                     tap_id_d;
   logic                                                   zeros_d;
+  logic                                                   code_error_owed_d;
+  logic                                                   code_error_double;
   logic          [       NumMacs-1:0]                     delivered_d;
   logic          [       NumMacs-1:0][ByteCountWidth-1:0] frame_bytes_d;
   omp_rx_word_t  [       NumMacs-1:0]                     word_d;
@@ -363,22 +376,24 @@ module omp_mm_rx
   assign over_end   = frame_bytes_q[mac_q] > end_limit;
 
   always_comb begin
-    open_d        = open_q;
-    open_num_d    = open_num_q;
-    expect_d      = expect_q;
-    open_tap_id_d = open_tap_id_q;
-    keep_d        = keep_q;
-    mac_d         = mac_q;
-    kind_d        = kind_q;
-    tap_id_d      = tap_id_q;
-    zeros_d       = zeros_q;
-    delivered_d   = delivered_q;
-    frame_bytes_d = frame_bytes_q;
-    word_d        = '0;
-    evt_d         = '0;
-    abort_d       = '0;
-    verify_req_d  = 1'b0;
-    verify_rsp_d  = 1'b0;
+    open_d            = open_q;
+    open_num_d        = open_num_q;
+    expect_d          = expect_q;
+    open_tap_id_d     = open_tap_id_q;
+    keep_d            = keep_q;
+    mac_d             = mac_q;
+    kind_d            = kind_q;
+    tap_id_d          = tap_id_q;
+    zeros_d           = zeros_q;
+    code_error_owed_d = code_error_owed_q;
+    code_error_double = 1'b0;
+    delivered_d       = delivered_q;
+    frame_bytes_d     = frame_bytes_q;
+    word_d            = '0;
+    evt_d             = '0;
+    abort_d           = '0;
+    verify_req_d      = 1'b0;
+    verify_rsp_d      = 1'b0;
 
     // Start: open, continue or refuse
     if (rec.start) begin
@@ -544,41 +559,64 @@ module omp_mm_rx
         evt_d.code_error = 1'b1;
       end
     end
+
+    // Start word refused at once, counted apart from the mPacket it cut
+    if (rec.refused) begin
+      if (rec.refused_term) begin
+        evt_d.bad_preamble = 1'b1;
+      end else if (evt_d.code_error) begin
+        code_error_double = 1'b1;
+      end else begin
+        evt_d.code_error = 1'b1;
+      end
+    end
+
+    // Each counter steps by one, so the second of two code errors in a cycle
+    // is owed to the next cycle that has none. A clean start word must come
+    // between two such cycles, which drains the debt.
+    if (code_error_double) begin
+      code_error_owed_d = 1'b1;
+    end else if (code_error_owed_q && !evt_d.code_error) begin
+      evt_d.code_error  = 1'b1;
+      code_error_owed_d = 1'b0;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      open_q        <= 1'b0;
-      open_num_q    <= '0;
-      expect_q      <= '0;
-      open_tap_id_q <= '0;
-      keep_q        <= 1'b0;
-      mac_q         <= 1'b0;
-      kind_q        <= KindExpress;
-      tap_id_q      <= '0;
-      zeros_q       <= 1'b0;
-      delivered_q   <= '0;
-      frame_bytes_q <= '0;
-      words_o       <= '0;
-      evt_o         <= '0;
-      verify_req_o  <= 1'b0;
-      verify_rsp_o  <= 1'b0;
+      open_q            <= 1'b0;
+      open_num_q        <= '0;
+      expect_q          <= '0;
+      open_tap_id_q     <= '0;
+      keep_q            <= 1'b0;
+      mac_q             <= 1'b0;
+      kind_q            <= KindExpress;
+      tap_id_q          <= '0;
+      zeros_q           <= 1'b0;
+      code_error_owed_q <= 1'b0;
+      delivered_q       <= '0;
+      frame_bytes_q     <= '0;
+      words_o           <= '0;
+      evt_o             <= '0;
+      verify_req_o      <= 1'b0;
+      verify_rsp_o      <= 1'b0;
     end else begin
-      open_q        <= open_d;
-      open_num_q    <= open_num_d;
-      expect_q      <= expect_d;
-      open_tap_id_q <= open_tap_id_d;
-      keep_q        <= keep_d;
-      mac_q         <= mac_d;
-      kind_q        <= kind_d;
-      tap_id_q      <= tap_id_d;
-      zeros_q       <= zeros_d;
-      delivered_q   <= delivered_d;
-      frame_bytes_q <= frame_bytes_d;
-      words_o       <= word_d;
-      evt_o         <= evt_d;
-      verify_req_o  <= verify_req_d;
-      verify_rsp_o  <= verify_rsp_d;
+      open_q            <= open_d;
+      open_num_q        <= open_num_d;
+      expect_q          <= expect_d;
+      open_tap_id_q     <= open_tap_id_d;
+      keep_q            <= keep_d;
+      mac_q             <= mac_d;
+      kind_q            <= kind_d;
+      tap_id_q          <= tap_id_d;
+      zeros_q           <= zeros_d;
+      code_error_owed_q <= code_error_owed_d;
+      delivered_q       <= delivered_d;
+      frame_bytes_q     <= frame_bytes_d;
+      words_o           <= word_d;
+      evt_o             <= evt_d;
+      verify_req_o      <= verify_req_d;
+      verify_rsp_o      <= verify_rsp_d;
     end
   end
 
@@ -709,6 +747,8 @@ module omp_mm_rx
       keep_q && frame_bytes_q[mac_q] != '0 |-> delivered_q[mac_q]);
   delivered_needs_open_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) delivered_q[MacPreempt] |-> open_q);
+  code_error_debt_one_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) code_error_double |-> !code_error_owed_q);
 `endif
 
 endmodule

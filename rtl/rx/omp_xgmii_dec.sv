@@ -2,9 +2,11 @@
 //
 // Every word taken on a clock enable is registered, then decoded into at most
 // one record: the start of an mPacket once its delimiter is known, a data
-// word, the end with the data bytes ahead of /T/, or an error. The decoder
-// also feeds the parser taps straight from the decoded words, so the header
-// reaches the parser two cycles after the wire.
+// word, the end with the data bytes ahead of /T/, or an error. A start word
+// with a control character in its own lanes also flags a refused mPacket, on
+// its own or beside the error of the mPacket it cut. The decoder also feeds
+// the parser taps straight from the decoded words, so the header reaches the
+// parser two cycles after the wire.
 module omp_xgmii_dec
   import omp_pkg::*;
 #(
@@ -37,6 +39,9 @@ module omp_xgmii_dec
     output logic                           smd_error_o,
     output logic                           code_error_o,
     output logic                           started_o,
+    // Start word refused for a control character in lanes 1 to 3
+    output logic                           refused_o,
+    output logic                           refused_term_o,
     // Parser taps, abort is added by the caller
     output omp_rx_tap_t [NumMacs-1:0]      tap_o,
     output logic        [NumMacs-1:0][1:0] tap_current_o
@@ -167,6 +172,8 @@ module omp_xgmii_dec
   logic                      smd_error_d;
   logic                      code_error_d;
   logic                      started_d;
+  logic                      refused_d;
+  logic                      refused_term_d;
   logic                      new_frame;
   logic                      new_mac;
 
@@ -180,24 +187,24 @@ module omp_xgmii_dec
     smd_error_d    = 1'b0;
     code_error_d   = 1'b0;
     started_d      = state_q == StData;
+    refused_d      = 1'b0;
+    refused_term_d = 1'b0;
     new_frame      = delim_cont || (delim_normal && (is_sfd || is_first));
     new_mac        = delim_cont || is_first;
 
     if (in_valid_q && start_word) begin
-      // A start inside an mPacket ends it with a code error, and a start word
-      // whose own lanes carry a control character is refused at once
+      // A start inside an mPacket ends it with a code error, whatever the
+      // start word carries. A control character in the start word's own lanes
+      // refuses the new mPacket as well, so one word can fault two mPackets.
       if (state_q != StIdle) begin
         error_d      = 1'b1;
         code_error_d = 1'b1;
       end
       state_d = StPreamble;
       if (lead_ctrl) begin
-        state_d = StIdle;
-        if (state_q == StIdle) begin
-          error_d        = 1'b1;
-          bad_preamble_d = lead_term;
-          code_error_d   = !lead_term;
-        end
+        state_d        = StIdle;
+        refused_d      = 1'b1;
+        refused_term_d = lead_term;
       end
     end else if (in_valid_q) begin
       case (state_q)
@@ -307,6 +314,8 @@ module omp_xgmii_dec
       smd_error_o    <= 1'b0;
       code_error_o   <= 1'b0;
       started_o      <= 1'b0;
+      refused_o      <= 1'b0;
+      refused_term_o <= 1'b0;
       tap_o          <= '0;
     end else begin
       start_o        <= start_d;
@@ -317,6 +326,8 @@ module omp_xgmii_dec
       smd_error_o    <= smd_error_d;
       code_error_o   <= code_error_d;
       started_o      <= started_d;
+      refused_o      <= refused_d;
+      refused_term_o <= refused_term_d;
       if (start_d) begin
         express_o     <= delim_normal && is_sfd;
         first_o       <= delim_normal && is_first;
@@ -363,6 +374,12 @@ module omp_xgmii_dec
       (!tap_o[0].first || tap_o[0].valid) && (!tap_o[1].first || tap_o[1].valid));
   record_gap_after_end_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) end_o |=> record_kinds == '0);
+  refused_alone_or_cut_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      refused_o |-> !start_o && !data_o && !end_o &&
+      (!error_o || (code_error_o && !bad_preamble_o && !smd_error_o)));
+  refused_on_enable_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) refused_o |-> $past(ce_i, 2));
 `endif
 
 endmodule

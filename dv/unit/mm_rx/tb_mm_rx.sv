@@ -190,6 +190,13 @@ module tb_mm_rx;
     int restart;
 
     for (int n = 1; n < 8; n++) begin
+      if (s[n].ctrl && s[n].data == XgmiiStart && n % 4 == 0) begin
+        sym_t rest[$];
+        rest = s[n:$];
+        expect_event(EvCodeError);
+        model_mpacket(rest, id);
+        return;
+      end
       if (s[n].ctrl) begin
         if (s[n].data == XgmiiTerminate) expect_event(EvBadPreamble);
         else expect_event(EvCodeError);
@@ -355,14 +362,18 @@ module tb_mm_rx;
     InjNumber,
     InjDelimiter,
     InjPreambleCtrl,
-    InjRestart
+    InjRestart,
+    InjRestartFault
   } inject_e;
 
   int gap_words = 1;
 
-  // Symbols of one mPacket: kind as in the model, payload with its CRC
+  // Symbols of one mPacket: kind as in the model, payload with its CRC. A
+  // start word placed at byte where carries code in lane.
   function automatic void send_mpacket(int kind, int num, int count, input byte unsigned payload[$],
-                                       input inject_e inject, input int where, input int id);
+                                       input inject_e inject, input int where, input int id,
+                                       input int lane = 1,
+                                       input byte unsigned code = XgmiiTerminate);
     sym_t s[$];
     sym_t sym;
     int pad;
@@ -404,6 +415,10 @@ module tb_mm_rx;
       InjNumber: s[6].data = SmdC[(num+1)%4];
       InjDelimiter: s[6].data = 8'h5D;
       InjRestart: s[8+4*where] = '{data: XgmiiStart, ctrl: 1'b1};
+      InjRestartFault: begin
+        s[where] = '{data: XgmiiStart, ctrl: 1'b1};
+        s[where+lane] = '{data: code, ctrl: 1'b1};
+      end
       InjPreambleCtrl: begin
         s[1+where%7] = '{data: (where % 2 == 1) ? XgmiiTerminate : XgmiiError, ctrl: 1'b1};
       end
@@ -429,24 +444,26 @@ module tb_mm_rx;
   int next_id = 1;
   int tx_num = 0;
 
-  task automatic send_express(int length, inject_e inject = InjNone, int where = 0);
+  task automatic send_express(int length, inject_e inject = InjNone, int where = 0, int lane = 1,
+                              byte unsigned code = XgmiiTerminate);
     byte unsigned data[$];
     byte unsigned payload[$];
     make_frame(data, next_id, length);
     payload = data;
     push_word32(payload, zlib_crc(data));
-    send_mpacket(0, 0, 0, payload, inject, where, next_id);
+    send_mpacket(0, 0, 0, payload, inject, where, next_id, lane, code);
     next_id++;
   endtask
 
-  task automatic send_verify(int kind, bit corrupt = 1'b0, inject_e inject = InjNone);
+  task automatic send_verify(int kind, bit corrupt = 1'b0, inject_e inject = InjNone,
+                             int where = 20, int lane = 1, byte unsigned code = XgmiiTerminate);
     byte unsigned data[$];
     byte unsigned payload[$];
     for (int n = 0; n < 60; n++) data.push_back(0);
     payload = data;
     push_word32(payload, zlib_crc(data) ^ 32'hFFFF0000);
     if (corrupt) payload[10] = 8'h01;
-    send_mpacket(kind, 0, 0, payload, inject, 20, 0);
+    send_mpacket(kind, 0, 0, payload, inject, where, 0, lane, code);
   endtask
 
   // A preemptable frame cut at the given fragment sizes (data bytes of each
@@ -489,8 +506,10 @@ module tb_mm_rx;
   endfunction
 
   task automatic send_piece(input piece_t piece, input inject_e inject = InjNone,
-                            input int where = 0);
-    send_mpacket(piece.kind, piece.num, piece.count, piece.payload, inject, where, piece.id);
+                            input int where = 0, input int lane = 1,
+                            input byte unsigned code = XgmiiTerminate);
+    send_mpacket(piece.kind, piece.num, piece.count, piece.payload, inject, where, piece.id, lane,
+                 code);
   endtask
 
   // Legal cut sizes for a frame, addFragSize 0: multiples of 4, at least 60,
@@ -879,6 +898,58 @@ module tb_mm_rx;
     send_piece(pieces[2]);
   endtask
 
+  // Start words whose lanes 1 to 3 carry /T/, /E/ or a sequence code, cutting
+  // an mPacket in its preamble or after 8, 12 or 40 bytes. Each cut mPacket
+  // counts for its own fault and the refused one for its control character.
+  task automatic restart_with_fault();
+    byte unsigned codes[3] = '{XgmiiTerminate, XgmiiError, 8'h9C};
+    int positions[4] = '{4, 8, 12, 40};
+    piece_t pieces[$];
+    int cuts[$];
+
+    // Express frames
+    foreach (codes[c]) begin
+      for (int lane = 1; lane < 4; lane++) begin
+        foreach (positions[p]) send_express(80, InjRestartFault, positions[p], lane, codes[c]);
+      end
+    end
+
+    // First fragment, continuation, orphan continuation, verify
+    cuts = '{64, 64};
+    foreach (codes[c]) begin
+      for (int lane = 1; lane < 4; lane++) begin
+        cut_frame(pieces, 200, cuts, next_id++);
+        send_piece(pieces[0], InjRestartFault, positions[lane], lane, codes[c]);
+        send_piece(pieces[1]);
+        cut_frame(pieces, 200, cuts, next_id++);
+        send_piece(pieces[0]);
+        send_piece(pieces[1], InjRestartFault, positions[(lane+c)%4], lane, codes[c]);
+        send_piece(pieces[2], InjRestartFault, 40, lane, codes[c]);
+        send_verify(3 + lane % 2, 1'b0, InjRestartFault, positions[(lane+c+1)%4], lane, codes[c]);
+      end
+    end
+
+    // The refused start word right after an end with /T/ in each lane, first
+    // on the clock enable pattern of the speed, then on an enable held high
+    gap_words = 0;
+    for (int forced = 0; forced < 2; forced++) begin
+      settle("restart with fault");
+      ce_force <= forced == 1;
+      for (int length = 61; length < 65; length++) begin
+        foreach (codes[c]) begin
+          send_express(length);
+          send_express(64, InjRestartFault, 0, 1 + (length + c) % 3, codes[c]);
+        end
+        send_express(length);
+        send_express(64, InjRestartFault, 4, 1 + length % 3, XgmiiError);
+        send_express(length);
+      end
+    end
+    gap_words = 1;
+    settle("restart with fault");
+    ce_force <= 1'b0;
+  endtask
+
   task automatic random_traffic(int count, int max_length);
     for (int n = 0; n < count; n++) begin
       int choice;
@@ -989,6 +1060,8 @@ module tb_mm_rx;
 
       errors_mid_reassembly();
       settle("errors");
+
+      restart_with_fault();
 
       gap_words = 0;
       send_preempt(200, '{64, 64}, 1);
