@@ -794,7 +794,17 @@ short length goes before oversize, and oversize before the CRC.
      - a preamble byte is not 0x55, or ``/T/`` comes before the start code
 
 A start word inside an mPacket ends that mPacket with a code error and
-starts a new one.
+starts a new one, which is judged like any other. A start word with a control
+character in lanes 1 to 3 therefore counts twice: once for the mPacket it
+ended, and once for the new one it refused, as a bad preamble when the first
+such character is ``/T/`` and as a code error otherwise. For example, an
+express frame cut after 40 bytes by a start word with ``/E/`` in lane 2 gives
+two ``code_error`` events, and the same start word on an idle link gives one.
+
+Events of different kinds in one cycle are counted together, so their order
+is free. Each counter steps by at most one per cycle. When two code errors
+fall in one cycle, the second is counted in the next cycle that has no code
+error of its own.
 
 Output streams
 ^^^^^^^^^^^^^^
