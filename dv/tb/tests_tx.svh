@@ -1250,6 +1250,375 @@ task automatic test_tx_throughput();
   end
 endtask
 
+// Queue need near the top of the 11-bit length range
+
+localparam int unsigned PartitionLines = 512;
+
+function automatic int unsigned tx_lines(input int unsigned len);
+  return (len + 7) / 8;
+endfunction
+
+// A frame past the library's longest template, padded with random bytes
+function automatic tb_frame tx_long_frame(input int unsigned tc, input int unsigned len);
+  tb_frame frame;
+  frame = make_frame(tc, len > 1524 ? 1524 : len);
+  while (frame.data.size() < len) frame.data.push_back(byte'($urandom));
+  return frame;
+endfunction
+
+// Wait until the fabric is idle and the wire has been quiet for a while
+task automatic tx_wait_quiet(input omp_speed_e speed, input int unsigned timeout_cycles);
+  int unsigned quiet;
+  int unsigned count;
+  int unsigned waited;
+  int unsigned window;
+  window = 2 * tx_bytes_to_cycles(speed, 2100) + 500;
+  quiet = 0;
+  count = seen.size();
+  waited = 0;
+  while (!fabric_idle() || quiet < window) begin
+    @(posedge clk);
+    if (seen.size() != count || mon_in_packet) begin
+      count = seen.size();
+      quiet = 0;
+    end else begin
+      quiet++;
+    end
+    if (++waited > timeout_cycles) begin
+      tb_fail("wire still busy at the end of a phase");
+      return;
+    end
+  end
+endtask
+
+// Frames that may be dropped for room are sent as expected. At the end of a
+// phase the ones that never left are taken out of the scoreboard and
+// checked against DROP_ROOM. A dropped frame also fails when even a
+// generous count of the lines then in use left room for it: every frame
+// that left holds its lines until 32 cycles after its end on the wire, and
+// the frame just before it holds its whole need for 12 cycles after its
+// last word.
+task automatic tx_check_room_phase(input string label, input tb_frame frames[$],
+                                   input int unsigned sdu[NumClasses],
+                                   input int unsigned sdu_drops[NumClasses],
+                                   inout int unsigned drop_room_total[NumClasses],
+                                   inout int unsigned drop_sdu_total[NumClasses]);
+  int unsigned left_cycle[int unsigned];
+  int unsigned missing[NumClasses];
+  int unsigned delivered;
+  int unsigned too_eager;
+  logic [31:0] value;
+
+  foreach (seen[i]) left_cycle[seen[i].id] = seen[i].end_cycle;
+  missing = '{default: 0};
+  delivered = 0;
+  too_eager = 0;
+  foreach (frames[i]) begin
+    tb_frame frame;
+    int unsigned need;
+    int unsigned used;
+    frame = frames[i];
+    if (frame.expect_drop) continue;
+    if (left_cycle.exists(frame.id)) begin
+      delivered++;
+      continue;
+    end
+    if (expected.exists(frame.id)) expected.delete(frame.id);
+    missing[frame.tc]++;
+
+    need = tx_lines(frame.len_valid && frame.len() < sdu[frame.tc] ? frame.len() : sdu[frame.tc]);
+    used = 0;
+    for (int j = 0; j < i; j++) begin
+      tb_frame other;
+      int unsigned lines;
+      other = frames[j];
+      if (other.tc != frame.tc || !left_cycle.exists(other.id)) continue;
+      if (left_cycle[other.id] + 32 <= frame.first_accept_cycle) continue;
+      lines = tx_lines(other.len());
+      if (frame.first_accept_cycle <= other.last_accept_cycle + 12 && !other.len_valid &&
+          tx_lines(sdu[other.tc]) > lines)
+        lines = tx_lines(sdu[other.tc]);
+      used += lines;
+    end
+    if (used + need <= PartitionLines && too_eager++ < 5) begin
+      tb_fail($sformatf(
+              "%s: frame %0d of class %0d (%0d bytes, len_valid %0b) dropped with at most %0d of %0d lines in use and a need of %0d",
+              label,
+              frame.id,
+              frame.tc,
+              frame.len(),
+              frame.len_valid,
+              used,
+              PartitionLines,
+              need
+              ));
+    end
+  end
+
+  for (int unsigned c = 0; c < NumClasses; c++) begin
+    drop_room_total[c] += missing[c];
+    drop_sdu_total[c] += sdu_drops[c];
+    reg_read(RegDropRoom + 16'(4 * c), value);
+    if (value != drop_room_total[c])
+      tb_fail($sformatf(
+              "%s: DROP_ROOM[%0d] is %0d, %0d frames never left", label, c, value, drop_room_total[c]
+              ));
+    reg_read(RegDropSdu + 16'(4 * c), value);
+    if (value != drop_sdu_total[c])
+      tb_fail($sformatf("%s: DROP_SDU[%0d] is %0d, expected %0d", label, c, value, drop_sdu_total[c]));
+  end
+  too_eager = 0;
+  foreach (missing[c]) too_eager += missing[c];
+  $display("%s: %0d frames left, %0d dropped for room", label, delivered, too_eager);
+endtask
+
+// Q_MAX_SDU of 2041 to 2047 needs 256 lines, the largest need a default
+// partition can meet twice. Frames go back to back, without a length
+// (+LONG=0) or with stated lengths of 2041 to 2047 bytes mixed in
+// (+LONG=percent). +SDU sets Q_MAX_SDU, +CLASSES a mask of the classes used,
+// +EDGE=1 runs a first phase at 2040 and then one at 2041.
+task automatic test_tx_sdu_need();
+  omp_speed_e speed;
+  int unsigned long_percent;
+  int unsigned frames_n;
+  int unsigned class_mask;
+  int unsigned classes[$];
+  int unsigned phase_sdu[$];
+  int unsigned drop_room_total[NumClasses];
+  int unsigned drop_sdu_total[NumClasses];
+  int unsigned sent_total;
+  int unsigned left_total;
+
+  speed = tx_speed_arg();
+  tx_set_speed(speed);
+  long_percent = tx_plusarg("LONG", 0);
+  frames_n = tx_plusarg("FRAMES_N", 60);
+  class_mask = tx_plusarg("CLASSES", 8'h20);
+  for (int unsigned c = 0; c < NumClasses; c++) if (class_mask[c]) classes.push_back(c);
+  if (tx_plusarg("EDGE", 0) != 0) phase_sdu.push_back(2040);
+  phase_sdu.push_back(tx_plusarg("SDU", 2047));
+  drop_room_total = '{default: 0};
+  drop_sdu_total = '{default: 0};
+  sent_total = 0;
+
+  foreach (phase_sdu[p]) begin
+    int unsigned sdu[NumClasses];
+    int unsigned sdu_drops[NumClasses];
+    tb_frame frames[$];
+    string label;
+
+    // Q_MAX_SDU per class, 2041 to 2047 when more than one class is used
+    for (int unsigned c = 0; c < NumClasses; c++) sdu[c] = 1524;
+    foreach (classes[i]) begin
+      sdu[classes[i]] = classes.size() > 1 ? $urandom_range(2047, 2041) : phase_sdu[p];
+      if (phase_sdu[p] == 2040) sdu[classes[i]] = 2040;
+      apb_write(RegQMaxSdu + 16'(4 * classes[i]), sdu[classes[i]]);
+    end
+    label = $sformatf("Q_MAX_SDU %0d", phase_sdu[p]);
+    sdu_drops = '{default: 0};
+    frames.delete();
+
+    for (int unsigned n = 0; n < frames_n; n++) begin
+      tb_frame frame;
+      int unsigned tc;
+      tc = classes[$urandom_range(classes.size() - 1)];
+      if ($urandom_range(99) < long_percent) begin
+        int unsigned len;
+        if (classes.size() > 1) len = $urandom_range(2047, 2041);
+        else len = $urandom_range(sdu[tc], sdu[tc] < 2041 ? sdu[tc] : 2041);
+        frame = tx_long_frame(tc, len);
+        frame.len_valid = 1'b1;
+        if (len > sdu[tc]) begin
+          frame.expect_drop = 1'b1;
+          sdu_drops[tc]++;
+        end
+      end else begin
+        frame = make_frame(tc, $urandom_range(400, 60));
+        frame.len_valid = 1'b0;
+      end
+      frames.push_back(frame);
+      send_frame(frame);
+    end
+    sent_total += frames.size();
+    tx_wait_quiet(speed, 4_000_000);
+    tx_check_room_phase(label, frames, sdu, sdu_drops, drop_room_total, drop_sdu_total);
+  end
+
+  // Every frame that was not dropped left once
+  left_total = sent_total;
+  for (int unsigned c = 0; c < NumClasses; c++)
+    left_total -= drop_room_total[c] + drop_sdu_total[c];
+  tx_expect_counter(RegTxExpress, left_total, "TX_EXPRESS");
+  if (left_total == 0) tb_fail("no frame left");
+endtask
+
+// Like tx_pace for a whole partition, but gives up when the queue never drains
+function automatic int unsigned tx_queued_bytes(input int unsigned tc);
+  int unsigned bytes;
+  bytes = 0;
+  foreach (expected[id]) if (expected[id].tc == tc) bytes += tx_line_bytes(expected[id].len());
+  return bytes;
+endfunction
+
+task automatic tx_pace_bounded(input int unsigned tc, input int unsigned need,
+                               input int unsigned timeout_cycles, output bit ok);
+  int unsigned waited;
+  waited = 0;
+  while (tx_queued_bytes(tc) + tx_line_bytes(need) > 8 * PartitionLines) begin
+    @(posedge clk);
+    if (++waited > timeout_cycles) begin
+      tb_fail($sformatf("class %0d: queued frames never left", tc));
+      ok = 1'b0;
+      return;
+    end
+  end
+  ok = 1'b1;
+endtask
+
+// Q_MAX_SDU of 0 sets no limit of the queue's own. The frames are paced so
+// that each has room for the largest need.
+task automatic test_tx_sdu_zero();
+  omp_speed_e speed;
+  int unsigned tc;
+  int unsigned frames_n;
+  bit paced;
+  int unsigned sdu[NumClasses];
+  int unsigned no_drops[NumClasses];
+  int unsigned drop_room_total[NumClasses];
+  int unsigned drop_sdu_total[NumClasses];
+  tb_frame frames[$];
+  speed = tx_speed_arg();
+  tx_set_speed(speed);
+  tc = tx_plusarg("CLASS", 3);
+  frames_n = tx_plusarg("FRAMES_N", 20);
+  apb_write(RegQMaxSdu + 16'(4 * tc), 0);
+  wait_cycles(10);
+  if (!fab_room[tc]) tb_fail($sformatf("room[%0d] low with Q_MAX_SDU 0 and the queue empty", tc));
+  for (int unsigned n = 0; n < frames_n; n++) begin
+    tb_frame frame;
+    int unsigned len;
+    len = (n % 4 == 3) ? 1524 : $urandom_range(1524, 60);
+    frame = make_frame(tc, len);
+    frame.len_valid = (n % 2 == 0);
+    tx_pace_bounded(tc, 2047, 100_000, paced);
+    if (!paced) break;
+    send_frame(frame);
+  end
+  wait_all_sent(200_000);
+  wait_cycles(100);
+  if (!fab_room[tc]) tb_fail($sformatf("room[%0d] low after its queue drained", tc));
+  tx_expect_counter(RegDropSdu + 16'(4 * tc), 0, $sformatf("DROP_SDU[%0d]", tc));
+  tx_expect_counter(RegDropRoom + 16'(4 * tc), 0, $sformatf("DROP_ROOM[%0d]", tc));
+  tx_expect_counter(RegTxExpress, seen.size(), "TX_EXPRESS");
+
+  // Back to back without a length, room judged on the largest SDU of 1524
+  for (int unsigned c = 0; c < NumClasses; c++) begin
+    sdu[c] = 1524;
+    no_drops[c] = 0;
+    drop_room_total[c] = 0;
+    drop_sdu_total[c] = 0;
+  end
+  frames.delete();
+  for (int unsigned n = 0; n < 2 * frames_n; n++) begin
+    tb_frame frame;
+    frame = make_frame(tc, $urandom_range(400, 60));
+    frame.len_valid = 1'b0;
+    frames.push_back(frame);
+    send_frame(frame);
+  end
+  tx_wait_quiet(speed, 2_000_000);
+  tx_check_room_phase("Q_MAX_SDU 0", frames, sdu, no_drops, drop_room_total, drop_sdu_total);
+  tx_expect_counter(RegTxExpress, seen.size(), "TX_EXPRESS");
+endtask
+
+// EQ_CTRL.ENABLE cleared while a few frames are queued in random classes,
+// with preemption active, at a random moment after the fabric goes idle.
+// The frames that leave must be whole and the queued ones are dropped
+// without a count. After ENABLE rises again every frame passes.
+task automatic test_tx_disable_queued();
+  int unsigned trials;
+  int unsigned left_before;
+  int unsigned dropped;
+  int unsigned express_left;
+  int unsigned preempt_left;
+  int unsigned discards_before;
+  logic [31:0] value;
+
+  trials = tx_plusarg("TRIALS", 160);
+  tx_set_speed(Speed10G);
+  tx_preemption(8'h0F, 1'b1, 1'b1, 0, 10);
+  tx_wait_preempt_active(1'b1, 50_000);
+  express_left = 0;
+  preempt_left = 0;
+  dropped = 0;
+
+  for (int unsigned trial = 0; trial < trials; trial++) begin
+    tb_frame frames[$];
+    int unsigned delay;
+    int unsigned left_now;
+
+    // Frames queued, then ENABLE cleared
+    frames.delete();
+    discards_before = partner_discards;
+    left_before = seen.size();
+    for (int unsigned n = 0; n < 6; n++) begin
+      tb_frame frame;
+      frame = make_frame($urandom_range(7), $urandom_range(120, 60));
+      frame.len_valid = 1'($urandom_range(1));
+      frames.push_back(frame);
+      send_frame(frame);
+    end
+    while (!fabric_idle()) @(posedge clk);
+    delay = $urandom_range(150);
+    wait_cycles(delay);
+    apb_write(RegEqCtrl, 32'h0000_0800);
+    wait_cycles(800);
+
+    // What left is scored already, the rest was dropped
+    left_now = seen.size() - left_before;
+    foreach (frames[i]) begin
+      if (expected.exists(frames[i].id)) begin
+        expected.delete(frames[i].id);
+        dropped++;
+      end
+    end
+    for (int unsigned i = left_before; i < seen.size(); i++) begin
+      if (seen[i].preemptable) preempt_left++;
+      else express_left++;
+    end
+    $display("trial %0d: ENABLE cleared %0d cycles after the fabric went idle, %0d of 6 frames left",
+             trial, delay, left_now);
+    if (partner_discards != discards_before || pmac_open)
+      tb_fail($sformatf("trial %0d: a preemptable frame was left unfinished", trial));
+
+    // Enabled again, and everything passes
+    apb_write(RegEqCtrl, 32'h0000_0801);
+    wait_cycles(10);
+    for (int unsigned n = 0; n < 6; n++) begin
+      tb_frame frame;
+      frame = make_frame($urandom_range(7), $urandom_range(200, 60));
+      send_frame(frame);
+    end
+    left_before = seen.size();
+    wait_all_sent(200_000);
+    for (int unsigned i = left_before; i < seen.size(); i++) begin
+      if (seen[i].preemptable) preempt_left++;
+      else express_left++;
+    end
+    wait_cycles($urandom_range(200, 20));
+  end
+
+  $display("disable: %0d frames dropped from the queues in %0d trials", dropped, trials);
+  tx_expect_counter(RegTxExpress, express_left, "TX_EXPRESS");
+  tx_expect_counter(RegTxPreempt, preempt_left, "TX_PREEMPT");
+  tx_expect_counter(RegAbandon, 0, "ABANDON");
+  for (int unsigned c = 0; c < NumClasses; c++) begin
+    tx_expect_counter(RegDropRoom + 16'(4 * c), 0, $sformatf("DROP_ROOM[%0d]", c));
+    tx_expect_counter(RegDropSdu + 16'(4 * c), 0, $sformatf("DROP_SDU[%0d]", c));
+    tx_expect_counter(RegDropError + 16'(4 * c), 0, $sformatf("DROP_ERROR[%0d]", c));
+  end
+endtask
+
 task automatic run_tx_test(input string name, output bit found);
   found = 1'b1;
   if (name.substr(0, 8) == "tx_single") test_tx_single();
@@ -1272,5 +1641,8 @@ task automatic run_tx_test(input string name, output bit found);
   else if (name.substr(0, 7) == "tx_reset") test_tx_reset();
   else if (name == "tx_regs") test_tx_regs();
   else if (name.substr(0, 12) == "tx_throughput") test_tx_throughput();
+  else if (name.substr(0, 10) == "tx_sdu_need") test_tx_sdu_need();
+  else if (name.substr(0, 10) == "tx_sdu_zero") test_tx_sdu_zero();
+  else if (name.substr(0, 16) == "tx_disable_queued") test_tx_disable_queued();
   else found = 1'b0;
 endtask
