@@ -456,6 +456,13 @@ package omp_rx_ref_pkg;
       end
     endfunction
 
+    // Start word with a control character in lane 1, 2 or 3. The mPacket is
+    // refused and never touches the open frame.
+    function void refused_start(input logic [7:0] control);
+      if (control == XgmiiTerminate) count(CntBadPreamble);
+      else count(CntCodeError);
+    endfunction
+
     function void receive_express(input rx_mpacket packet);
       byte unsigned data[$];
       logic [31:0] trailer;

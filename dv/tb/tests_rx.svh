@@ -1087,6 +1087,180 @@ task automatic test_rx_random();
   rx_finish(40_000);
 endtask
 
+// Start words that cut an mPacket or carry a control character
+
+function automatic omp_xgmii_t rx_lanes(input logic [7:0] l0, input logic [7:0] l1,
+                                        input logic [7:0] l2, input logic [7:0] l3,
+                                        input logic [3:0] ctrl);
+  omp_xgmii_t word;
+  word.data = {l3, l2, l1, l0};
+  word.ctrl = ctrl;
+  return word;
+endfunction
+
+// Words of an mPacket as the link partner sends it. With cut_bytes set only
+// that many bytes go out, /S/ included, and the next start word follows at
+// once. A control character in lane fault_lane (1 to 3) of the start word
+// replaces a preamble byte, and /T/ there ends the mPacket.
+function automatic void rx_raw_words(input rx_mpacket_t packet, input int cut_bytes,
+                                     input int unsigned fault_lane, input logic [7:0] fault,
+                                     ref omp_xgmii_t words[$]);
+  omp_xgmii_t raw[$];
+  logic [7:0] lanes[4];
+  logic [3:0] ctrl;
+  int unsigned lane;
+
+  lanes = '{XgmiiStart, packet.pre[0], packet.pre[1], packet.pre[2]};
+  ctrl  = 4'b0001;
+  if (fault_lane != 0) begin
+    lanes[fault_lane] = fault;
+    ctrl[fault_lane]  = 1'b1;
+    if (fault == XgmiiTerminate) begin
+      for (int unsigned i = fault_lane + 1; i < 4; i++) begin
+        lanes[i] = XgmiiIdle;
+        ctrl[i]  = 1'b1;
+      end
+      words.push_back(rx_lanes(lanes[0], lanes[1], lanes[2], lanes[3], ctrl));
+      repeat (3) words.push_back(XgmiiIdleWord);
+      return;
+    end
+  end
+  raw.push_back(rx_lanes(lanes[0], lanes[1], lanes[2], lanes[3], ctrl));
+  raw.push_back(rx_lanes(packet.pre[3], packet.pre[4], packet.pre[5], packet.pre[6], 4'b0000));
+
+  lane = 0;
+  ctrl = '0;
+  foreach (packet.body[i]) begin
+    lanes[lane] = packet.body[i];
+    lane++;
+    if (lane == 4) begin
+      raw.push_back(rx_lanes(lanes[0], lanes[1], lanes[2], lanes[3], 4'b0000));
+      lane = 0;
+    end
+  end
+  lanes[lane] = XgmiiTerminate;
+  ctrl[lane]  = 1'b1;
+  for (int unsigned i = lane + 1; i < 4; i++) begin
+    lanes[i] = XgmiiIdle;
+    ctrl[i]  = 1'b1;
+  end
+  raw.push_back(rx_lanes(lanes[0], lanes[1], lanes[2], lanes[3], ctrl));
+  repeat (3) raw.push_back(XgmiiIdleWord);
+
+  if (cut_bytes >= 0) raw = raw[0:cut_bytes/4-1];
+  foreach (raw[i]) words.push_back(raw[i]);
+endfunction
+
+// Hand words to the link partner once it is idle, so they follow its last
+// mPacket in order
+task automatic rx_send_words(input omp_xgmii_t words[$]);
+  rx_wait_source(20_000);
+  foreach (words[i]) u_rx_source.words.push_back(words[i]);
+endtask
+
+function automatic string rx_control_name(input logic [7:0] control);
+  if (control == XgmiiTerminate) return "/T/";
+  if (control == XgmiiError) return "/E/";
+  return $sformatf("0x%02h", control);
+endfunction
+
+// A good mPacket refused at a start word that carries a control character
+function automatic void rx_refused(input int unsigned fault_lane, input logic [7:0] fault,
+                                   ref omp_xgmii_t words[$]);
+  rx_mpacket_t packet;
+  packet = rx_express($urandom_range(200, 60));
+  rx_raw_words(packet, -1, fault_lane, fault, words);
+  rx_ref.refused_start(fault);
+endfunction
+
+// Express frames (+MAC=0) or preemptable fragments (+MAC=1) cut after 8, 12
+// or 40 bytes by a start word with /T/, /E/ or 0x9C in lane 1, 2 or 3, after
+// the same start words on an idle line
+task automatic test_rx_start_fault();
+  logic [7:0] controls[3];
+  int unsigned cuts[3];
+  bit preemptable;
+  int unsigned case_index;
+
+  controls = '{XgmiiTerminate, XgmiiError, 8'h9C};
+  cuts = '{8, 12, 40};
+  preemptable = tx_plusarg("MAC", 0) != 0;
+  rx_setup(tx_speed_arg());
+  rx_good_traffic();
+
+  // Outside an mPacket
+  foreach (controls[k]) begin
+    for (int unsigned lane = 1; lane < 4; lane++) begin
+      omp_xgmii_t words[$];
+      words.delete();
+      rx_refused(lane, controls[k], words);
+      rx_send_words(words);
+      rx_send(rx_express($urandom_range(200, 60)));
+      rx_drain(20_000);
+      rx_check_counters($sformatf("after %s in lane %0d on an idle line", rx_control_name(
+                        controls[k]), lane));
+    end
+  end
+
+  // Inside an mPacket
+  case_index = 0;
+  foreach (cuts[j]) begin
+    foreach (controls[k]) begin
+      for (int unsigned lane = 1; lane < 4; lane++) begin
+        omp_xgmii_t words[$];
+        rx_mpacket_t packets[$];
+        rx_mpacket_t victim;
+        rx_mpacket_t cut_copy;
+        string what;
+        bit continuation;
+
+        words.delete();
+        continuation = 1'b0;
+        if (preemptable) begin
+          rx_three_fragments(700, packets);
+          continuation = case_index % 2 == 1;
+          if (continuation) rx_send(packets[0]);
+          victim = continuation ? packets[1] : packets[0];
+        end else begin
+          victim = rx_express($urandom_range(300, 100));
+        end
+        what = $sformatf(
+            "%s cut after %0d bytes by %s in lane %0d",
+            preemptable ? (continuation ? "continuation" : "first fragment") : "express frame",
+            cuts[j],
+            rx_control_name(controls[k]),
+            lane
+        );
+
+        // The cut mPacket ends with a code error, then the refused one
+        rx_raw_words(victim, cuts[j], 0, 8'h00, words);
+        cut_copy = victim.copy();
+        cut_copy.error_at = cuts[j] > 8 ? cuts[j] - 8 - 1 : 0;
+        rx_ref.receive(cut_copy);
+        rx_refused(lane, controls[k], words);
+        rx_send_words(words);
+
+        // The rest of the frame is orphaned, and good traffic follows
+        if (preemptable) begin
+          for (int unsigned i = continuation ? 2 : 1; i < packets.size(); i++) rx_send(packets[i]);
+        end
+        rx_send(rx_express($urandom_range(200, 60)));
+        begin
+          rx_mpacket_t whole[$];
+          int unsigned sizes[$];
+          sizes.delete();
+          rx_preemptable($urandom_range(200, 60), sizes, whole);
+          rx_send(whole[0]);
+        end
+        rx_drain(20_000);
+        rx_check_counters({"after the ", what});
+        case_index++;
+      end
+    end
+  end
+  rx_finish(20_000);
+endtask
+
 task automatic run_rx_test(input string name, output bit found);
   found = 1'b1;
   if (name.substr(0, 12) == "rx_interleave") test_rx_interleave();
@@ -1100,5 +1274,6 @@ task automatic run_rx_test(input string name, output bit found);
   else if (name.substr(0, 22) == "rx_model_abandoned_open") test_rx_model_abandoned_open();
   else if (name == "rx_model_late_respond") test_rx_model_late_respond();
   else if (name.substr(0, 8) == "rx_random") test_rx_random();
+  else if (name.substr(0, 13) == "rx_start_fault") test_rx_start_fault();
   else found = 1'b0;
 endtask
