@@ -583,6 +583,7 @@ module tb_top;
   int unsigned mon_gap;
   byte unsigned mon_raw[$];
   logic [7:0] mon_word_gates[$];
+  bit mon_word_has_lanes[$];
   bit mon_word_carries[$];
   int unsigned mon_start_cycle;
   longint mon_start_ns;
@@ -636,14 +637,39 @@ module tb_top;
     tc = 32'(bytes[offset+6][2:0]);
   endfunction
 
+  // Words of an mPacket, from its start word on, that the PCS took while
+  // their gate was closed. A test that sets gate_judged_by_test judges these
+  // itself, because a time step lets some frames meet their closed gate.
+  typedef struct {
+    int unsigned tc;
+    int unsigned present_cycle;
+    int unsigned start_cycle;
+    int unsigned words;
+  } gate_closed_t;
+  bit gate_judged_by_test;
+  gate_closed_t gate_closed_log[$];
+
   function automatic void check_gates(input int unsigned tc, input string what);
+    int unsigned closed;
+    int unsigned closed_mpacket;
+    closed = 0;
+    closed_mpacket = 0;
     for (int unsigned i = 0; i < mon_word_gates.size(); i++) begin
-      if (mon_word_carries[i] && !mon_word_gates[i][tc]) begin
-        gate_violations++;
-        tb_fail($sformatf("gate: byte of class %0d (%s) presented with its gate closed", tc, what));
-        return;
-      end
+      if (mon_word_carries[i] && !mon_word_gates[i][tc]) closed++;
+      if (mon_word_has_lanes[i] && !mon_word_gates[i][tc]) closed_mpacket++;
     end
+    if (gate_judged_by_test && closed_mpacket != 0) begin
+      gate_closed_log.push_back('{
+          tc: tc,
+          present_cycle: mon_start_present_cycle,
+          start_cycle: mon_start_cycle,
+          words: closed_mpacket
+      });
+      return;
+    end
+    if (closed == 0 || gate_judged_by_test) return;
+    gate_violations++;
+    tb_fail($sformatf("gate: byte of class %0d (%s) presented with its gate closed", tc, what));
   endfunction
 
   function automatic void deliver(input byte unsigned frame_bytes[$], input bit preemptable,
@@ -902,7 +928,8 @@ module tb_top;
         if (!word.ctrl[lane] || word.data[8*lane+:8] == XgmiiError) data_lanes++;
       end
       mon_word_gates.push_back(gates);
-      mon_word_carries.push_back(mon_raw.size() + data_lanes > 7);
+      mon_word_has_lanes.push_back(data_lanes != 0);
+      mon_word_carries.push_back(data_lanes != 0 && mon_raw.size() + data_lanes > 7);
     end
 
     for (int unsigned lane = 0; lane < 4; lane++) begin
@@ -923,6 +950,7 @@ module tb_top;
           mon_error_code = 1'b0;
           mon_raw.delete();
           mon_word_gates.delete();
+          mon_word_has_lanes.delete();
           mon_word_carries.delete();
           mon_start_cycle = cycle;
           mon_start_present_cycle = sof_first_cycle;
