@@ -2166,6 +2166,463 @@ task automatic gcl_test_restart_refused();
   reg_expect(RegConfigChangeError, 3, "CONFIG_CHANGE_ERROR at the end");
 endtask
 
+// Small forward time steps
+
+// Start words this many cycles or more after the first cycle that shows a
+// stepped time must fit the open time on the new time base
+localparam int unsigned GclStepFitCycles = 6;
+localparam int unsigned GclStepGatesBefore = 4;
+localparam int unsigned GclFitFrameBytes = 200;
+localparam longint GclFitLeftNs = 1100;
+localparam longint GclFitStepNs = 990;
+
+typedef struct {
+  int unsigned cycle;
+  longint before_ns;
+  longint after_ns;
+  logic [7:0] gates_before;
+} gcl_step_t;
+
+gcl_step_t gcl_steps[$];
+logic [7:0] gcl_recent_gates[GclStepGatesBefore];
+
+always @(negedge clk) begin
+  for (int i = GclStepGatesBefore - 1; i > 0; i--) gcl_recent_gates[i] = gcl_recent_gates[i-1];
+  gcl_recent_gates[0] = tx_gate_state;
+end
+
+// Called at a falling edge. The cycle after it is the first to show the new
+// time, and the step remembers which gates were open in the cycles before.
+task automatic gcl_step_now(input longint delta_ns);
+  gcl_step_t step;
+  step.cycle = cycle + 1;
+  step.before_ns = now_ns();
+  time_step(delta_ns);
+  step.gates_before = '0;
+  for (int i = 0; i < GclStepGatesBefore; i++) step.gates_before |= gcl_recent_gates[i];
+  @(negedge clk);
+  step.after_ns = now_ns();
+  if (cycle != step.cycle || step.after_ns - step.before_ns - delta_ns > 2)
+    tb_fail($sformatf("step of %0d ns landed at cycle %0d, %0d ns, not as placed", delta_ns, cycle,
+                      step.after_ns));
+  gcl_steps.push_back(step);
+endtask
+
+// Words of a frame that the PCS took with its gate closed
+function automatic int unsigned gcl_closed_words(input int unsigned present_cycle);
+  int unsigned words;
+  words = 0;
+  foreach (gate_closed_log[i])
+  if (gate_closed_log[i].present_cycle == present_cycle) words += gate_closed_log[i].words;
+  return words;
+endfunction
+
+// A frame may meet its closed gate when a step came while it was on the wire,
+// or when its start word came so soon after the step that the start could
+// have been decided on the old time base. A gate that was closed before the
+// step cannot have been decided on, so it excuses nothing.
+function automatic bit gcl_step_excused(input wire_frame w, input int unsigned tc);
+  foreach (gcl_steps[i]) begin
+    if (w.end_cycle < gcl_steps[i].cycle) continue;
+    if (w.present_cycle < gcl_steps[i].cycle) return 1'b1;
+    if (w.present_cycle < gcl_steps[i].cycle + GclStepFitCycles && gcl_steps[i].gates_before[tc])
+      return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+// Cycles from the latest step at or before a cycle, -1 without one
+function automatic int gcl_since_step(input int unsigned at_cycle);
+  int since;
+  since = -1;
+  foreach (gcl_steps[i]) if (gcl_steps[i].cycle <= at_cycle) since = at_cycle - gcl_steps[i].cycle;
+  return since;
+endfunction
+
+// Any frame that no step excuses starts with its gate open on the time base
+// of its start and is off the wire before that gate closes
+task automatic gcl_judge_step_frame(input tb_frame f, input string label, output bit excused,
+                                    output int unsigned closed);
+  int index;
+  wire_frame w;
+  longint start_ns;
+  longint unsigned remaining;
+  longint unsigned need;
+  excused = 1'b0;
+  closed  = 0;
+  index   = gcl_seen_index(f.id);
+  if (index < 0) begin
+    tb_fail($sformatf(
+            "%s: frame %0d (class %0d, %0d bytes) never left", label, f.id, f.tc, f.data.size()));
+    return;
+  end
+  w = seen[index];
+  closed = gcl_closed_words(w.present_cycle);
+  excused = gcl_step_excused(w, f.tc);
+  if (excused) return;
+
+  start_ns = w.start_ns + longint'(gcl_latency);
+  remaining = gcl_ref.open_remaining(f.tc, start_ns);
+  need = omp_ref_pkg::bytes_ns(64'(omp_ref_pkg::wire_bytes(f.data.size())), gcl_speed);
+  if (closed != 0)
+    tb_fail($sformatf(
+            "%s: frame %0d of class %0d had %0d words on the wire with its gate closed, start word %0d cycles after a step",
+            label,
+            f.id,
+            f.tc,
+            closed,
+            gcl_since_step(
+                w.present_cycle
+            )
+            ));
+  if (remaining + GclStartToleranceNs < need)
+    tb_fail($sformatf(
+            "%s: frame %0d of class %0d (%0d ns on the wire) started at %0d with %0d ns of open time left (gates %02h), start word %0d cycles after a step",
+            label,
+            f.id,
+            f.tc,
+            need,
+            start_ns,
+            remaining,
+            gcl_ref.gates_at(
+                start_ns
+            ),
+            gcl_since_step(
+                w.present_cycle
+            )
+            ));
+endtask
+
+// TX_OVERRUN against the words the monitor saw with a closed gate, then
+// cleared for the next part. Call with the wire idle.
+task automatic gcl_check_overrun(input string label);
+  int unsigned words[8];
+  logic [31:0] value;
+  for (int c = 0; c < 8; c++) words[c] = 0;
+  foreach (gate_closed_log[i]) begin
+    words[gate_closed_log[i].tc] += gate_closed_log[i].words;
+    $display("gcl: %s: class %0d start word at cycle %0d, %0d words with the gate closed", label,
+             gate_closed_log[i].tc, gate_closed_log[i].present_cycle, gate_closed_log[i].words);
+  end
+  for (int c = 0; c < 8; c++) begin
+    reg_read(RegTxOverrun + 16'(4 * c), value);
+    if (value != words[c])
+      tb_fail($sformatf(
+              "%s: TX_OVERRUN[%0d] is %0d, the wire had %0d words of the class with its gate closed",
+              label,
+              c,
+              value,
+              words[c]
+              ));
+    if (value != 0) apb_write(RegTxOverrun + 16'(4 * c), 32'd0);
+  end
+  gate_closed_log.delete();
+endtask
+
+// The monitor judges closed gates during these tests, because a frame whose
+// start was decided before a step may rightly run into its gate's close. The
+// bound gate property knows no such exception, so it is off meanwhile.
+task automatic gcl_gate_check_by_test(input bit on);
+  gate_judged_by_test = on;
+  if (on) $assertoff(0, u_dut.u_tx_props);
+  else $asserton(0, u_dut.u_tx_props);
+endtask
+
+// Two entries of 3000 ns. A step lands past the next entry, which must reach
+// the gates within two cycles of the first cycle showing the new time.
+task automatic gcl_test_step_pass();
+  gcl_entry_t main_list[$];
+  gcl_entry_t subs[16][$];
+  longint offsets[$];
+  longint jumps[$];
+  longint cct;
+  longint from_ns;
+  int unsigned latency;
+  int worst;
+  int unsigned trials;
+
+  if (!$value$plusargs("LATENCY=%d", latency)) latency = 0;
+  gcl_setup(gcl_speed, latency, 8'hFF);
+  gcl_empty_subs(subs);
+  main_list = '{omp_ref_pkg::set_gates(8'h0F, 3000), omp_ref_pkg::set_gates(8'hF0, 3000)};
+  gcl_load(main_list, subs, 6000, 0);
+  from_ns = now_ns();
+  gcl_recording = 1'b1;
+  gcl_change(gcl_align(now_ns() + 25_000, 1000), cct);
+  gcl_wait_until(cct + 6000);
+
+  offsets = '{50, 120, 200, 275, 350};
+  jumps = '{216, 400, 580, 800, 990};
+  worst = 0;
+  trials = 0;
+  foreach (offsets[i]) begin
+    foreach (jumps[j]) begin
+      longint offset;
+      int late;
+      offset = offsets[i] + longint'($urandom_range(7)) - 3;
+      if (offset < 50) offset = 50;
+      if (offset > 350) offset = 350;
+      if (jumps[j] < offset + 20) continue;
+      gcl_pass_entry(offset, jumps[j], late);
+      if (late > worst) worst = late;
+      trials++;
+    end
+  end
+
+  gcl_wait_until(now_ns() + 2 * 6000);
+  gcl_recording = 1'b0;
+  gcl_check_timing($sformatf("step_pass_%s_lat%0d", gcl_speed_text(gcl_speed), latency), from_ns,
+                   now_ns());
+  $display("gcl: step_pass: %0d steps past an entry, latest change %0d cycles after the step",
+           trials, worst);
+  measure("step_pass_cycles", worst, GclTimingLimit);
+endtask
+
+// One step offset_ns before the next entry's wire time, jump_ns forward
+task automatic gcl_pass_entry(input longint offset_ns, input longint jump_ns, output int late);
+  longint times[$];
+  bit [7:0] states[$];
+  longint latency;
+  longint target;
+  bit [7:0] state_before;
+  int unsigned last_old;
+  int unsigned step_cycle;
+  int unsigned changes;
+  string label;
+
+  latency = longint'(gcl_latency);
+  label = $sformatf("step_pass_%s_off%0d_jump%0d", gcl_speed_text(gcl_speed), offset_ns, jump_ns);
+  late = 0;
+  gcl_ref.changes_between(now_ns() + latency + 2000, now_ns() + latency + 8000, times, states);
+  if (times.size() == 0) begin
+    tb_fail($sformatf("%s: no entry ahead", label));
+    return;
+  end
+  target = times[0] - latency;
+  state_before = gcl_ref.gates_at(times[0] - 1);
+
+  @(negedge clk);
+  last_old = cycle + gcl_cycles_until(target - offset_ns) - 1;
+  while (cycle < last_old) @(negedge clk);
+  step_cycle = cycle + 1;
+  gcl_step_now(jump_ns);
+  if (gcl_steps[$].after_ns < target)
+    tb_fail($sformatf("%s: the step did not pass the entry due at %0d", label, target));
+  wait_cycles(40);
+  @(negedge clk);
+
+  late = -1;
+  changes = 0;
+  foreach (gcl_changes[i]) begin
+    if (gcl_changes[i].cycle + 30 < step_cycle || gcl_changes[i].cycle > step_cycle + 30) continue;
+    changes++;
+    if (gcl_changes[i].gates !== states[0]) begin
+      tb_fail($sformatf(
+              "%s: gates %02h at %0d cycles from the step, the schedule has %02h after %02h",
+              label,
+              gcl_changes[i].gates,
+              int'(gcl_changes[i].cycle) - int'(step_cycle),
+              states[0],
+              state_before
+              ));
+    end else if (late < 0) begin
+      late = int'(gcl_changes[i].cycle) - int'(step_cycle);
+    end
+  end
+  if (late < 0) begin
+    tb_fail($sformatf("%s: gates %02h never came", label, states[0]));
+    late = 99;
+  end else if (late > int'(GclTimingLimit)) begin
+    tb_fail($sformatf("%s: gates %02h came %0d cycles after the first cycle showing the new time",
+                      label, states[0], late));
+  end
+  if (changes > 1) tb_fail($sformatf("%s: %0d gate changes around the step", label, changes));
+  $display("gcl: %s: entry due %0d, time %0d to %0d, gates %02h after %0d cycles", label, target,
+           gcl_steps[$].before_ns, gcl_steps[$].after_ns, states[0], late);
+endtask
+
+// Class 4 open for 3000 ns, then all closed for 1000 ns. A step of 990 ns
+// leaves 110 ns of the open time, too little for a 200-byte frame, whose
+// last word is taken from 5 cycles before to 13 cycles after the step.
+task automatic gcl_test_step_fit();
+  gcl_entry_t main_list[$];
+  gcl_entry_t subs[16][$];
+  longint cct;
+  int unsigned latency;
+  int unsigned excused_count;
+  int unsigned started_late;
+
+  if (!$value$plusargs("LATENCY=%d", latency)) latency = 0;
+  gcl_setup(gcl_speed, latency, 8'hFF);
+  gcl_empty_subs(subs);
+  main_list = '{omp_ref_pkg::set_gates(8'h10, 3000), omp_ref_pkg::set_gates(8'h00, 1000)};
+  gcl_load(main_list, subs, 4000, 0);
+  gcl_change(gcl_align(now_ns() + 25_000, 1000), cct);
+  gcl_wait_until(cct + 4000);
+
+  gcl_gate_check_by_test(1'b1);
+  excused_count = 0;
+  started_late  = 0;
+  for (int k = -5; k <= 13; k++) begin
+    bit excused;
+    gcl_fit_trial(k, excused);
+    if (excused) excused_count++;
+    else started_late++;
+  end
+  gcl_gate_check_by_test(1'b0);
+  $display("gcl: step_fit: %0d frames excused by the step, %0d judged on the new time base",
+           excused_count, started_late);
+endtask
+
+task automatic gcl_fit_trial(input int k, output bit excused);
+  longint times[$];
+  bit [7:0] states[$];
+  longint latency;
+  longint close_ns;
+  int unsigned last_old;
+  int unsigned step_cycle;
+  int unsigned send_cycle;
+  int unsigned closed;
+  int index;
+  tb_frame f;
+  string label;
+
+  latency = longint'(gcl_latency);
+  label = $sformatf("step_fit_%s_k%0d", gcl_speed_text(gcl_speed), k);
+  excused = 1'b0;
+
+  // Next close of class 4 at least 4 us ahead on the wire
+  gcl_ref.changes_between(now_ns() + latency + 4000, now_ns() + latency + 12_000, times, states);
+  close_ns = 0;
+  foreach (times[i]) begin
+    if (close_ns == 0 && !states[i][4] && gcl_ref.gates_at(times[i] - 1) [4]) close_ns = times[i];
+  end
+  if (close_ns == 0) begin
+    tb_fail($sformatf("%s: no close of class 4 ahead", label));
+    return;
+  end
+
+  // The fabric takes a word a cycle, so the last word follows the first by
+  // the frame's length in words
+  @(negedge clk);
+  last_old = cycle + gcl_cycles_until(close_ns - latency - GclFitLeftNs) - 1;
+  step_cycle = last_old + 1;
+  send_cycle = int'(step_cycle) + k - int'((GclFitFrameBytes + 3) / 4);
+  while (cycle < send_cycle) @(negedge clk);
+  gcl_send(4, GclFitFrameBytes, f);
+  while (cycle < last_old) @(negedge clk);
+  gcl_step_now(GclFitStepNs);
+
+  gcl_wait_seen(f.id, now_ns() + 12_000, index);
+  wait_cycles(64);
+  gcl_judge_step_frame(f, label, excused, closed);
+  if (index >= 0)
+    $display(
+        "gcl: %s: close at %0d, last word taken %0d cycles after the step, start word %0d cycles after it, %0d words with the gate closed%s",
+        label,
+        close_ns - latency,
+        int'(f.last_accept_cycle) - int'(step_cycle),
+        int'(seen[index].present_cycle) - int'(step_cycle),
+        closed,
+        excused ? ", excused" : "");
+  gcl_check_overrun(label);
+endtask
+
+// Random lists and traffic in every class with forward steps below the
+// threshold, which is raised for steps of several us that replay entries
+task automatic gcl_test_step_random(input bit replay);
+  gcl_entry_t main_list[$];
+  gcl_entry_t subs[16][$];
+  longint unsigned cycle_ns;
+  int unsigned max_len[8];
+  int unsigned outstanding[8];
+  int unsigned deadline_cycle;
+  int unsigned excused_count;
+  int unsigned near_step;
+  longint scale;
+  longint cct;
+  tb_frame frames[$];
+  bit traffic_done;
+  string label;
+
+  label = $sformatf("step_%s_%s", replay ? "replay" : "random", gcl_speed_text(gcl_speed));
+  scale = (gcl_speed == Speed1G) ? 10 : (gcl_speed == Speed2G5) ? 4 : 1;
+  gcl_setup(gcl_speed, $urandom_range(1) ? 0 : $urandom_range(600), 8'hFF);
+  if (replay) apb_write(RegStepThreshold, 32'd10_000);
+  for (int c = 0; c < 8; c++) max_len[c] = 1518;
+  gcl_random_list(main_list, subs, cycle_ns);
+  gcl_class_caps(main_list, subs, cycle_ns, max_len);
+  gcl_load(main_list, subs, cycle_ns, 0);
+  gcl_change(gcl_align(now_ns() + 25_000, 1000), cct);
+  gcl_wait_until(cct);
+
+  // Short frames at the slower speeds, so that fewer are on the wire when a
+  // step comes and more wait for their gate
+  for (int c = 0; c < 8; c++) if (scale > 1 && max_len[c] > 400) max_len[c] = 400;
+
+  gcl_gate_check_by_test(1'b1);
+  deadline_cycle = cycle + int'((80 * longint'(cycle_ns) + 2_000_000) * 1000 / ClockPeriodPs);
+  watchdog_cycles = deadline_cycle + 200_000;
+  traffic_done = 1'b0;
+  fork
+    begin
+      for (int n = 0; n < 48 && cycle < deadline_cycle; n++) begin
+        int unsigned c;
+        tb_frame f;
+        c = $urandom_range(7);
+        if (max_len[c] < 60) continue;
+        while (outstanding[c] >= 2 && cycle < deadline_cycle) begin
+          wait_cycles(32);
+          for (int j = 0; j < 8; j++) outstanding[j] = 0;
+          foreach (frames[i]) if (gcl_seen_index(frames[i].id) < 0) outstanding[frames[i].tc]++;
+        end
+        gcl_send(c, $urandom_range(max_len[c], 60), f);
+        frames.push_back(f);
+        outstanding[c]++;
+        wait_cycles($urandom_range(300));
+      end
+      if (cycle >= deadline_cycle) tb_fail($sformatf("%s: traffic was not taken in time", label));
+      else wait_all_sent(deadline_cycle - cycle + 10_000);
+      traffic_done = 1'b1;
+    end
+    begin
+      while (!traffic_done) begin
+        longint gap_ns;
+        longint delta_ns;
+        gap_ns = (scale > 1 ? 2 : 1) * longint'($urandom_range(2500, 300));
+        wait_cycles(int'(gap_ns * 1000 / ClockPeriodPs));
+        if (traffic_done) break;
+        delta_ns = replay ? longint'($urandom_range(9000, 1500)) : longint'($urandom_range(996, 30));
+        @(negedge clk);
+        gcl_step_now(delta_ns);
+      end
+    end
+  join
+  wait_cycles(64);
+
+  excused_count = 0;
+  near_step = 0;
+  foreach (frames[i]) begin
+    bit excused;
+    int unsigned closed;
+    int index;
+    int since;
+    gcl_judge_step_frame(frames[i], label, excused, closed);
+    if (excused) excused_count++;
+    index = gcl_seen_index(frames[i].id);
+    if (index >= 0) begin
+      since = gcl_since_step(seen[index].present_cycle);
+      if (since >= 0 && since < 40) near_step++;
+    end
+  end
+  gcl_check_overrun(label);
+  gcl_gate_check_by_test(1'b0);
+  gcl_report_counters();
+  if (frames.size() < 20) tb_fail($sformatf("%s: only %0d frames sent", label, frames.size()));
+  $display("gcl: %s: %0d steps, %0d frames, %0d started within 40 cycles of a step, %0d excused",
+           label, gcl_steps.size(), frames.size(), near_step, excused_count);
+endtask
+
 task automatic run_gcl_test(input string name, output bit found);
   string stem;
   found = 1'b1;
@@ -2196,6 +2653,11 @@ task automatic run_gcl_test(input string name, output bit found);
     "gcl_hold_cct": gcl_test_hold_cct();
     "gcl_always_open": gcl_test_always_open();
     "gcl_restart_refused": gcl_test_restart_refused();
+    "gcl_step_pass": gcl_test_step_pass();
+    "gcl_step_pass_lat": gcl_test_step_pass();
+    "gcl_step_fit": gcl_test_step_fit();
+    "gcl_step_random": gcl_test_step_random(1'b0);
+    "gcl_step_replay": gcl_test_step_random(1'b1);
     default: found = 1'b0;
   endcase
 endtask
