@@ -2168,9 +2168,13 @@ endtask
 
 // Small forward time steps
 
-// Start words this many cycles or more after the first cycle that shows a
-// stepped time must fit the open time on the new time base
-localparam int unsigned GclStepFitCycles = 6;
+// Counted from the first cycle that shows a stepped time (cycle 0), starts
+// decided up to cycle 2 may use the old time base, and every start word from
+// cycle 5 + W on must fit the new one, W being 28 byte times in whole cycles.
+// A head is ready no sooner than 3 edges after its last word is taken.
+localparam int unsigned GclStepDecideCycles = 2;
+localparam int unsigned GclStepFitBase = 5;
+localparam int unsigned GclHeadReadyEdges = 3;
 localparam int unsigned GclStepGatesBefore = 4;
 localparam int unsigned GclFitFrameBytes = 200;
 localparam longint GclFitLeftNs = 1100;
@@ -2220,12 +2224,20 @@ endfunction
 // A frame may meet its closed gate when a step came while it was on the wire,
 // or when its start word came so soon after the step that the start could
 // have been decided on the old time base. A gate that was closed before the
-// step cannot have been decided on, so it excuses nothing.
-function automatic bit gcl_step_excused(input wire_frame w, input int unsigned tc);
+// step, or a head that was not ready by the last such decision, excuses
+// nothing.
+function automatic int unsigned gcl_step_fit_cycles(input omp_speed_e s);
+  return GclStepFitBase + int'((omp_ref_pkg::byte_time_ps(s) * 28 + ClockPeriodPs - 1) /
+                               ClockPeriodPs);
+endfunction
+
+function automatic bit gcl_step_excused(input wire_frame w, input tb_frame f);
   foreach (gcl_steps[i]) begin
     if (w.end_cycle < gcl_steps[i].cycle) continue;
     if (w.present_cycle < gcl_steps[i].cycle) return 1'b1;
-    if (w.present_cycle < gcl_steps[i].cycle + GclStepFitCycles && gcl_steps[i].gates_before[tc])
+    if (w.present_cycle < gcl_steps[i].cycle + gcl_step_fit_cycles(gcl_speed) &&
+        gcl_steps[i].gates_before[f.tc] && f.last_accept_cycle + GclHeadReadyEdges <=
+        gcl_steps[i].cycle + GclStepDecideCycles)
       return 1'b1;
   end
   return 1'b0;
@@ -2258,7 +2270,7 @@ task automatic gcl_judge_step_frame(input tb_frame f, input string label, output
   end
   w = seen[index];
   closed = gcl_closed_words(w.present_cycle);
-  excused = gcl_step_excused(w, f.tc);
+  excused = gcl_step_excused(w, f);
   if (excused) return;
 
   start_ns = w.start_ns + longint'(gcl_latency);
