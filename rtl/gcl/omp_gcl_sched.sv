@@ -7,7 +7,10 @@
 // PTP time plus egress latency plus the lookahead reaches it, and the open
 // side tells selection how long every open gate stays open. A cut asked for
 // by the walker sets the queue, the run FIFOs and the enqueue state back to
-// a queued cycle start.
+// a queued cycle start. Any time sample that is not 1 or 2 ns past the one
+// before starts a catch-up, in which an event already due on the wire takes
+// the queue's short path and every open time reads 0 until the open side has
+// seen the new time.
 module omp_gcl_sched
   import omp_pkg::*;
 #(
@@ -126,6 +129,60 @@ module omp_gcl_sched
       min_run_q <= MinRun1G;
     end else begin
       min_run_q <= min_run_for(speed_i);
+    end
+  end
+
+  // Catch-up after an uneven time sample. The next sample is expected 1 or 2
+  // ns on, formed a cycle ahead so that the test is two equality compares and
+  // the short path can act in the cycle the new time is first seen. The
+  // catch-up lasts until the open side's last sample from before the step or
+  // before the last event put on the wire at once has left it.
+  localparam int unsigned CatchUpCycles = OpenDepth - InputStages - 1;
+  localparam int unsigned CatchCountWidth = $clog2(CatchUpCycles + 1);
+
+  function automatic stamp_t advance(stamp_t at, logic [1:0] ns);
+    logic [NsWidth:0] sum;
+    sum = {1'b0, at.ns} + (NsWidth + 1)'(ns);
+    if (sum >= (NsWidth + 1)'(NsPerSecond)) begin
+      return '{sec: at.sec + 1'b1, ns: NsWidth'(sum - (NsWidth + 1)'(NsPerSecond))};
+    end
+    return '{sec: at.sec, ns: sum[NsWidth-1:0]};
+  endfunction
+
+  stamp_t                       now;
+  stamp_t                       next_short_q;
+  stamp_t                       next_long_q;
+  logic                         sampled_q;
+  logic                         uneven;
+  logic                         short_applied;
+  logic                         catch_up;
+  logic   [CatchCountWidth-1:0] catch_count_q;
+
+  assign now = compact(ptp_time_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sampled_q <= 1'b0;
+    end else begin
+      sampled_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    next_short_q <= advance(now, 2'd1);
+    next_long_q  <= advance(now, 2'd2);
+  end
+
+  assign uneven = sampled_q && now != next_short_q && now != next_long_q;
+  assign catch_up = uneven || catch_count_q != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      catch_count_q <= '0;
+    end else if (uneven || short_applied) begin
+      catch_count_q <= CatchCountWidth'(CatchUpCycles);
+    end else if (catch_count_q != '0) begin
+      catch_count_q <= catch_count_q - 1'b1;
     end
   end
 
@@ -399,6 +456,8 @@ module omp_gcl_sched
       .running_i       (running_i),
       .idle_gates_i    (idle_gates_i),
       .flush_i         (flush_i),
+      .catch_up_i      (catch_up),
+      .short_applied_o (short_applied),
       .wr_valid_i      (commit),
       .wr_sec_i        (s2_q.at.sec),
       .wr_ns_i         (s2_q.at.ns),
@@ -484,6 +543,7 @@ module omp_gcl_sched
       .gate_enable_i  (gate_enable_i),
       .flush_i        (flush_i),
       .view_zero_i    (view_zero_i),
+      .catch_up_i     (catch_up),
       .rewind_i       (cut),
       .rewind_ptr_i   (cut_runs),
       .run_wr_ptr_o   (run_wr_ptr),
@@ -532,7 +592,14 @@ module omp_gcl_sched
     else $fatal(1, "scheduler constants out of range");
     assert (ApplyDepth == GclApplyDepth)
     else $fatal(1, "apply depth %0d differs from the package's %0d", ApplyDepth, GclApplyDepth);
+    assert (CFG.clock_period_ps > 1000 && CFG.clock_period_ps < 2000)
+    else $fatal(1, "the catch-up expects samples 1 or 2 ns apart");
   end
+
+  // A catch-up starts with every uneven sample and holds its length
+  catch_up_on_uneven_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      uneven |=> catch_count_q == CatchCountWidth'(CatchUpCycles));
 
   // The walker may withdraw an offer, but never changes it
   walker_holds_event_a :

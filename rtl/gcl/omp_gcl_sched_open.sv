@@ -6,7 +6,8 @@
 // the walker's position for the open run at the tail, is turned into the
 // nanoseconds left after the view time. Every value is computed from a
 // snapshot five cycles old against a view time that allows for the age, so
-// it can only understate.
+// it can only understate while time runs evenly. During a catch-up after an
+// uneven time sample every open time reads 0.
 module omp_gcl_sched_open
   import omp_pkg::*;
 #(
@@ -24,6 +25,7 @@ module omp_gcl_sched_open
     input  logic                                      gate_enable_i,
     input  logic                                      flush_i,
     input  logic                                      view_zero_i,
+    input  logic                                      catch_up_i,
     input  logic                                      rewind_i,
     input  logic [ NumClasses-1:0][  RunPtrWidth-1:0] rewind_ptr_i,
     output logic [ NumClasses-1:0][  RunPtrWidth-1:0] run_wr_ptr_o,
@@ -285,7 +287,10 @@ module omp_gcl_sched_open
     end else if (view_zero_i) begin
       open_ns_o <= '0;
     end else begin
-      open_ns_o <= open_ns_d;
+      // An open time from a sample before an uneven one may overstate, and
+      // the view may show a state that the queue put on the wire at once, so
+      // every open time reads 0 while the gates are enabled
+      open_ns_o <= (catch_up_i && gate_enable_i) ? '0 : open_ns_d;
     end
   end
 
@@ -316,6 +321,9 @@ module omp_gcl_sched_open
     closed_has_no_time_a :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         rst_ni && !view_open_d_i[c] |=> open_ns_o[c] == '0);
+    no_time_in_catch_up_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rst_ni && catch_up_i && gate_enable_i |=> open_ns_o[c] == '0);
   end
 `endif
 

@@ -5,8 +5,11 @@
 // latency plus lookahead, seconds and nanoseconds in one stage and joined in
 // the next, and the head is applied when it has been reached. One event is
 // applied a cycle, in queue order, so a burst of due events is stretched
-// rather than merged. A cut drops every event from a queue position on,
-// prefetched ones included, but never the head being applied.
+// rather than merged. After a forward time step the lookahead no longer
+// covers the apply path, so during a catch-up an event already due on the
+// wire goes to the view and the wire at once and is applied the cycle after.
+// A cut drops every event from a queue position on, prefetched ones included,
+// but never the head being applied.
 module omp_gcl_sched_queue
   import omp_pkg::*;
 #(
@@ -27,6 +30,8 @@ module omp_gcl_sched_queue
     input  logic                                          running_i,
     input  logic        [NumClasses-1:0]                  idle_gates_i,
     input  logic                                          flush_i,
+    input  logic                                          catch_up_i,
+    output logic                                          short_applied_o,
     input  logic                                          wr_valid_i,
     input  logic        [  SecWidth-1:0]                  wr_sec_i,
     input  logic        [   NsWidth-1:0]                  wr_ns_i,
@@ -60,6 +65,9 @@ module omp_gcl_sched_queue
   localparam int unsigned AddrWidth = $clog2(Depth);
   localparam int unsigned NumSlots = 4;
   localparam int unsigned SlotCountWidth = $clog2(NumSlots + 1);
+
+  // The short path looks at the head and the event behind it
+  localparam int unsigned ShortSlots = 2;
 
   typedef logic [AddrWidth:0] queue_ptr_t;
 
@@ -109,6 +117,42 @@ module omp_gcl_sched_queue
   assign limit_sec_o   = limit.sec[SecWidth-1:0];
   assign limit_ns_o    = limit.ns[NsWidth-1:0];
 
+  // Wire time of an event: its time less the egress latency. The first two
+  // slots keep theirs, worked out as an event enters a slot or moves up.
+  typedef struct packed {
+    logic [SecWidth-1:0] sec;
+    logic [NsWidth-1:0]  ns;
+  } stamp_t;
+
+  logic [10:0] latency_q;
+  logic [NsWidth:0] billion_less_latency_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      latency_q <= '0;
+      billion_less_latency_q <= (NsWidth + 1)'(NsPerSecond);
+    end else begin
+      latency_q <= egress_latency_i;
+      billion_less_latency_q <= (NsWidth + 1)'(NsPerSecond) - (NsWidth + 1)'(egress_latency_i);
+    end
+  end
+
+  function automatic stamp_t wire_time(logic [SecWidth-1:0] sec, logic [NsWidth-1:0] ns);
+    logic [NsWidth:0] early;
+    early = {1'b0, ns} - (NsWidth + 1)'(latency_q);
+    if (early[NsWidth]) begin
+      return '{sec: sec - 1'b1, ns: NsWidth'({1'b0, ns} + billion_less_latency_q)};
+    end
+    return '{sec: sec, ns: early[NsWidth-1:0]};
+  endfunction
+
+  // An event is due on the wire once the PTP time has reached its wire time
+  function automatic logic on_wire(stamp_t at, omp_time_t now);
+    logic [SecWidth-1:0] sec_delta;
+    sec_delta = at.sec - now.sec[SecWidth-1:0];
+    return sec_delta[SecWidth-1] || (sec_delta == '0 && at.ns <= now.ns[NsWidth-1:0]);
+  endfunction
+
   // Queue storage
   queue_ptr_t wr_ptr_q;
   queue_ptr_t rd_ptr_q;
@@ -151,6 +195,9 @@ module omp_gcl_sched_queue
   reach_t                          reach_q              [NumSlots];
   reach_t                          reach_d              [NumSlots];
   reach_t                          reach_now            [NumSlots];
+  stamp_t                          wire_at_q            [ShortSlots];
+  stamp_t                          wire_at_d            [ShortSlots];
+  logic                            short_q;
   logic       [SlotCountWidth-1:0] slot_count_q;
   logic       [SlotCountWidth-1:0] slot_count_after_pop;
   logic                            due;
@@ -186,7 +233,7 @@ module omp_gcl_sched_queue
 
   assign due = reach_q[0].known &&
       (reach_q[0].sec_before || (reach_q[0].sec_same && reach_q[0].ns_reached));
-  assign pop = slot_valid_q[0] && due && !flush_i;
+  assign pop = slot_valid_q[0] && (due || short_q) && !flush_i;
   assign slot_count_after_pop = slot_count_q - SlotCountWidth'(pop);
 
   always_comb begin
@@ -202,12 +249,18 @@ module omp_gcl_sched_queue
       slot_valid_d[j] = slot_valid_q[j];
       reach_d[j] = reach_now[j];
     end
+    for (int unsigned j = 0; j < ShortSlots; j++) begin
+      wire_at_d[j] = wire_time(slot_q[j].sec, slot_q[j].ns);
+    end
 
     if (pop) begin
       for (int unsigned j = 0; j + 1 < NumSlots; j++) begin
         slot_d[j] = slot_q[j+1];
         slot_valid_d[j] = slot_valid_q[j+1];
         reach_d[j] = reach_now[j+1];
+      end
+      for (int unsigned j = 0; j < ShortSlots; j++) begin
+        wire_at_d[j] = wire_time(slot_q[j+1].sec, slot_q[j+1].ns);
       end
       slot_valid_d[NumSlots-1] = 1'b0;
       reach_d[NumSlots-1] = '0;
@@ -220,6 +273,9 @@ module omp_gcl_sched_queue
           slot_d[j] = rd_entry;
           slot_valid_d[j] = 1'b1;
           reach_d[j] = '0;
+          if (j < ShortSlots) begin
+            wire_at_d[j] = wire_time(rd_entry.sec, rd_entry.ns);
+          end
         end
       end
     end
@@ -276,6 +332,9 @@ module omp_gcl_sched_queue
   always_ff @(posedge clk_i) begin
     for (int unsigned j = 0; j < NumSlots; j++) begin
       slot_q[j] <= slot_d[j];
+    end
+    for (int unsigned j = 0; j < ShortSlots; j++) begin
+      wire_at_q[j] <= wire_at_d[j];
     end
   end
 
@@ -374,21 +433,122 @@ module omp_gcl_sched_queue
   assign view_open_d_o   = view_open_d;
   assign view_list_d_o   = gate_enable_i && show_list;
 
+  // Short path. During a catch-up an event already due on the wire skips the
+  // lookahead. The head is compared with the registered PTP time alone, and
+  // when it is due its state goes to the view at once and the forced pop of
+  // the next cycle applies it. The view and the wire keep their order. A state
+  // pending in the view stage moves to the wire as soon as it is due and the
+  // lead stage holds nothing pending, and a due state with nothing ahead of it
+  // goes to the view and the wire together. So the wire still shows every
+  // state, one a cycle, and the first state that a step passed reaches it one
+  // cycle after the new time is seen. Outside a catch-up nothing changes.
+  logic [NumClasses-1:0] ahead_gates;
+  omp_gcl_op_e           ahead_op;
+  logic                  ahead_cct;
+  stamp_t                ahead_at;
+  logic                  late_head;
+  logic                  late_next;
+  logic                  short_due;
+  logic                  view_pending_q;
+  logic                  lead_pending_q;
+  stamp_t                view_at_q;
+  logic                  view_late;
+  logic                  wire_free;
+  logic                  pop_direct;
+  logic                  short_direct;
+  logic                  short_hold;
+  logic                  short_show;
+  logic [NumClasses-1:0] short_open;
+
+  assign late_head = slot_valid_q[0] && on_wire(wire_at_q[0], ptp_time_i);
+  assign late_next = slot_valid_q[1] && on_wire(wire_at_q[1], ptp_time_i);
+
+  // A forced pop takes an event that is in the view already, so the event
+  // behind it may follow in the same cycle. A pop of the normal path holds
+  // the view for its own event.
+  assign ahead_gates = short_q ? slot_q[1].gates : slot_q[0].gates;
+  assign ahead_op = short_q ? slot_q[1].op : slot_q[0].op;
+  assign ahead_cct = short_q ? slot_q[1].cct : slot_q[0].cct;
+  assign ahead_at = short_q ? wire_at_q[1] : wire_at_q[0];
+  assign short_due = catch_up_i && !flush_i && !cut_search_i && !cut_i &&
+      (short_q ? late_next : !pop && late_head);
+
+  assign view_late = catch_up_i && view_pending_q && on_wire(view_at_q, ptp_time_i);
+  assign wire_free = catch_up_i && !lead_pending_q && !view_pending_q;
+  assign pop_direct = wire_free && pop && !short_q && late_head;
+  assign short_direct = wire_free && short_due;
+  assign short_applied_o = short_due || view_late || pop_direct;
+
+  always_comb begin
+    short_hold = (ahead_cct && !running_i) ? 1'b0 : hold_d;
+    if (ahead_op == OpSetHold) begin
+      short_hold = 1'b1;
+    end else if (ahead_op == OpSetRelease) begin
+      short_hold = 1'b0;
+    end
+    short_show = running_i || ahead_cct || list_started_d;
+    if (!gate_enable_i) begin
+      short_open = '1;
+    end else if (short_show) begin
+      short_open = ahead_gates;
+    end else begin
+      short_open = idle_gates_i;
+    end
+  end
+
   // View and wire
   logic [NumClasses-1:0] wire_lead_q;
   logic [NumClasses-1:0] wire_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      open_o      <= '1;
-      hold_o      <= 1'b0;
-      wire_lead_q <= '1;
-      wire_q      <= '1;
+      short_q        <= 1'b0;
+      view_pending_q <= 1'b0;
+      lead_pending_q <= 1'b0;
+      open_o         <= '1;
+      hold_o         <= 1'b0;
+      wire_lead_q    <= '1;
+      wire_q         <= '1;
     end else begin
-      open_o      <= view_open_d;
-      hold_o      <= view_hold_d;
-      wire_lead_q <= open_o;
-      wire_q      <= wire_lead_q;
+      short_q <= short_due;
+
+      // View stage
+      if (short_due) begin
+        open_o         <= short_open;
+        hold_o         <= gate_enable_i && short_show && short_hold;
+        view_pending_q <= !short_direct;
+      end else begin
+        open_o         <= view_open_d;
+        hold_o         <= view_hold_d;
+        view_pending_q <= pop && !short_q && !pop_direct;
+      end
+
+      // Lead stage and wire
+      if (short_direct) begin
+        wire_lead_q    <= short_open;
+        wire_q         <= short_open;
+        lead_pending_q <= 1'b0;
+      end else if (pop_direct) begin
+        wire_lead_q    <= view_open_d;
+        wire_q         <= view_open_d;
+        lead_pending_q <= 1'b0;
+      end else if (view_late && !lead_pending_q) begin
+        wire_lead_q    <= open_o;
+        wire_q         <= open_o;
+        lead_pending_q <= 1'b0;
+      end else begin
+        wire_lead_q    <= open_o;
+        wire_q         <= wire_lead_q;
+        lead_pending_q <= view_pending_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (short_due) begin
+      view_at_q <= ahead_at;
+    end else if (pop) begin
+      view_at_q <= wire_at_q[0];
     end
   end
 
@@ -466,8 +626,29 @@ module omp_gcl_sched_queue
   ) >= full_ns(
       ptp_time_i.sec, applied_sec_q, applied_ns_q
   ));
+  // In even time the wire follows the view two cycles later
+  logic [1:0] catch_hist_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      catch_hist_q <= '0;
+    end else begin
+      catch_hist_q <= {catch_hist_q[0], catch_up_i};
+    end
+  end
+
   wire_follows_view_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ##2 wire_gates_o == $past(open_o, 2));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ##2 catch_hist_q == '0 |-> wire_gates_o == $past(open_o, 2));
+  short_pops_next_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) short_q && !flush_i |-> pop);
+  short_only_late_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      short_due |-> catch_up_i && on_wire(ahead_at, ptp_time_i));
+  // The wire never passes over a state that is pending ahead of it
+  wire_keeps_order_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lead_pending_q |=> wire_q == $past(wire_lead_q));
   hold_follows_apply_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni && !gate_enable_i |=> !hold_o);
   // A backward time step between the compare and the wire makes an event

@@ -15,7 +15,8 @@ module tb_gcl_sched;
   typedef enum int {
     EpochNormal,
     EpochDense,
-    EpochFar
+    EpochFar,
+    EpochStep
   } epoch_kind_e;
 
   // Clock and time base
@@ -159,10 +160,17 @@ module tb_gcl_sched;
   bit                list_shown;
   int                cct_pulses;
   longint            cct_cycle;
+  bit                cct_caught_up;
   longint            running_at;
   bit                epoch_active;
   longint            last_flush_cycle;
   longint            last_jump_cycle;
+  longint            last_step_cycle;
+  int                passed_count;
+  longint            next_step_cycle;
+  int                steps_done;
+  int                steps_passing;
+  int                steps_checked;
   longint            last_disable_cycle;
   int                max_outstanding;
   longint            ready_low_cycles;
@@ -170,6 +178,7 @@ module tb_gcl_sched;
   // Short histories
   logic        [7:0] open_hist           [        2];
   logic              hold_hist           [        2];
+  longint            last_catch_cycle = -1000;
   longint            quiet_pos;
   int                quiet_cycles;
 
@@ -310,13 +319,22 @@ module tb_gcl_sched;
       if (n0_next > 0 && ev_late[n0_next-1] + 1 > ev_late[n0_next]) begin
         ev_late[n0_next] = ev_late[n0_next-1] + 1;
       end
+      // Events passed by a step: the k-th by cycle k + 1 after the step, and
+      // never before one a cycle behind those of an earlier step
+      if (cycle == last_step_cycle) begin
+        passed_count++;
+        ev_late[n0_next] = cycle + passed_count + 1;
+        if (n0_next > 0 && ev_late[n0_next-1] + 1 > ev_late[n0_next]) begin
+          ev_late[n0_next] = ev_late[n0_next-1] + 1;
+        end
+      end
       n0_next++;
     end
 
     if (wire_gates !== oper_gates) begin
       fail("oper gates differ from wire gates");
     end
-    if (wire_gates !== open_hist[1]) begin
+    if (wire_gates !== open_hist[1] && cycle - last_step_cycle > 10 && cycle - last_catch_cycle > 3) begin
       fail("wire gates are not the view of two cycles before");
     end
 
@@ -330,7 +348,16 @@ module tb_gcl_sched;
     end
 
     checks_wire++;
+    // A state put on the wire at once has no view state two cycles before
+    // it, so near a catch-up the hold is taken from the state it matches
     seen = {hold_hist[1], wire_gates};
+    if (cycle - last_catch_cycle < 4) begin
+      if (wire_gates == state_of(cur + 1) % 256 && cur + 1 < n0_next) begin
+        seen[8] = state_of(cur + 1) >> 8;
+      end else if (wire_gates == state_of(cur) % 256) begin
+        seen[8] = state_of(cur) >> 8;
+      end
+    end
     if (cycle - last_disable_cycle == 6 && seen != state_of(cur)) begin
       for (int j = cur + 1; j < n0_next; j++) begin
         if (state_of(j) == seen) begin
@@ -388,12 +415,21 @@ module tb_gcl_sched;
     // the time base takes the pipeline a few cycles
     if (cycle - last_disable_cycle < 10 || cycle == last_flush_cycle ||
         cycle - last_cut_cycle < 3 ||
-        cycle - last_jump_cycle < 12) begin
+        cycle - last_jump_cycle < 12 || cycle - last_step_cycle < 2) begin
       return;
+    end
+    if (cycle - last_step_cycle < 12) begin
+      steps_checked++;
     end
 
     view_ps = t_ps + latency_ns * PsPerNs + 2 * PeriodPs;
     list_view = list_shown;
+
+    // The view may show the first list's state put there at once ahead of
+    // its cct pulse, and every open time reads 0 in a catch-up
+    if (!list_view && cycle - last_catch_cycle < 4) begin
+      return;
+    end
     if (!list_view) begin
       longint first_left_ps;
       first_left_ps = ev_at[0] * PsPerNs - view_ps;
@@ -497,7 +533,7 @@ module tb_gcl_sched;
       // Close to the truth from the first cycle of the run, once its end has
       // been queued for a while and the run before it ended 20 ns earlier
       if (!cap_settled || cycle - last_flush_cycle < 12 || cycle - last_cut_cycle < 12 ||
-          true_ps < 10_000 ||
+          cycle - last_step_cycle < 12 || cycle - last_catch_cycle < 3 || true_ps < 10_000 ||
           (open_idx > 0 && ev_at[open_idx] - ev_at[open_idx-1] < 20)) begin
         continue;
       end
@@ -548,6 +584,7 @@ module tb_gcl_sched;
       if (cct_applied) begin
         cct_pulses++;
         cct_cycle  = cycle;
+        cct_caught_up = cycle - last_catch_cycle < 4;
         list_shown = 1'b1;
         if (running_at < 0) begin
           running_at = cycle + 3;
@@ -725,6 +762,9 @@ module tb_gcl_sched;
     open_hist[0] = open;
     hold_hist[1] = hold_hist[0];
     hold_hist[0] = hold;
+    if (dut.catch_up) begin
+      last_catch_cycle = cycle;
+    end
 
     if (!epoch_active) begin
       flush <= 1'b0;
@@ -745,6 +785,42 @@ module tb_gcl_sched;
         ev_at[n0_next] - latency_ns - now_ps / PsPerNs > 30_000 && cycle - last_jump_cycle > 50) begin
       jump_ps = (ev_at[n0_next] - latency_ns - 10_000) * PsPerNs;
       last_jump_cycle = cycle + 1;
+    end
+    // Forward steps, from a few ns to past several queued events, and now and
+    // then a second one a few cycles after the first. A step never passes an
+    // event that the walker has not handed over.
+    if (epoch_active && kind == EpochStep && cycle >= next_step_cycle && n0_next < send_limit) begin
+      longint reach_ns;
+      longint step_ns;
+      int i;
+      reach_ns = Forever;
+      for (i = n0_next; i < send_limit; i++) begin
+        if (ev_accepted[i] < 0 || ev_accepted[i] + 25 > cycle) begin
+          reach_ns = ev_at[i] - latency_ns - now_ps / PsPerNs - 200;
+          break;
+        end
+      end
+      case ($urandom_range(3))
+        0: step_ns = rand_range(3, 40);
+        1: step_ns = rand_range(40, 1000);
+        2: step_ns = (n0_next < send_limit) ? ev_at[n0_next] - latency_ns - now_ps / PsPerNs +
+            rand_range(0, 400) : 100;
+        default: step_ns = rand_range(1000, 12_000);
+      endcase
+      if (step_ns > reach_ns) begin
+        step_ns = reach_ns;
+      end
+      if (step_ns >= 3) begin
+        jump_ps = now_ps + PeriodPs + step_ns * PsPerNs;
+        if (n0_next < send_limit && ev_at[n0_next] - latency_ns <= jump_ps / PsPerNs) begin
+          steps_passing++;
+        end
+        last_step_cycle = cycle + 1;
+        passed_count = 0;
+        steps_done++;
+      end
+      next_step_cycle = cycle + (($urandom_range(3) == 0) ? $urandom_range(2, 9) :
+          $urandom_range(200, 3000));
     end
     if (jump_ps >= 0) begin
       now_ps <= jump_ps;
@@ -835,6 +911,8 @@ module tb_gcl_sched;
     running_at = -1;
     last_flush_cycle = -1000;
     last_jump_cycle = -1000;
+    last_step_cycle = -1000;
+    next_step_cycle = cycle + 3000;
     last_disable_cycle = -1000;
     max_outstanding = 0;
     ready_low_cycles = 0;
@@ -892,7 +970,8 @@ module tb_gcl_sched;
 
     if (cct_pulses != 1) begin
       fail($sformatf("%0d cct pulses in the epoch", cct_pulses));
-    end else if (cct_cycle + 2 < ev_n0[0] || cct_cycle + 2 > ev_late[0]) begin
+    end else if (cct_cycle + 2 < ev_n0[0] || cct_cycle + 2 > ev_late[0] + (cct_caught_up ? 3 : 0))
+    begin
       fail("cct pulse out of step with its event on the wire");
     end
     if (kind == EpochDense && ready_low_cycles == 0) begin
@@ -913,6 +992,11 @@ module tb_gcl_sched;
     errors = 0;
     cuts_done = 0;
     cuts_in_slots = 0;
+    steps_done = 0;
+    steps_passing = 0;
+    steps_checked = 0;
+    last_step_cycle = -1000;
+    next_step_cycle = -1;
     checks_wire = 0;
     checks_open_ns = 0;
     checks_lower = 0;
@@ -934,13 +1018,21 @@ module tb_gcl_sched;
     run_epoch(EpochDense, latencies[rotate], speeds[(rotate+1)%3]);
     run_epoch(EpochDense, latencies[(rotate+1)%3], speeds[rotate]);
     run_epoch(EpochFar, latencies[(rotate+2)%3], speeds[(rotate+2)%3]);
+    for (int e = 0; e < 3; e++) begin
+      run_epoch(EpochStep, latencies[(e+rotate)%3], speeds[e]);
+    end
 
     $display(
         "checks: %0d wire, %0d open_ns (%0d lower bounds, %0d short runs, %0d before the first list), %0d cuts, %0d into the prefetch",
         checks_wire, checks_open_ns, checks_lower, checks_short, checks_first, cuts_done,
         cuts_in_slots);
+    $display("steps: %0d, %0d past an event, %0d open times checked in the 12 cycles after one",
+             steps_done, steps_passing, steps_checked);
     if (cuts_done == 0) begin
       fail("no cut was made");
+    end
+    if (steps_passing == 0 || steps_checked == 0) begin
+      fail("no step passed an event");
     end
     if (checks_first == 0) begin
       fail("no open time was checked against a first list");
