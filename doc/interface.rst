@@ -165,7 +165,19 @@ lanes carry ``/I/`` (0x07). A frame that must be abandoned on the wire carries
 
 ``tx_gate_state_o[c]`` is high while the gate of class *c* is open, for the
 word on ``xgmii_tx_o`` in the same cycle. A byte of a frame of class *c* is
-never presented while ``tx_gate_state_o[c]`` is low.
+never presented while ``tx_gate_state_o[c]`` is low, except in a frame whose
+start was decided before a time step or a ``GCL_CTRL`` write could be seen.
+
+A time step (a sample of ``ptp_time_i`` that does not follow the one before
+by 1 or 2 ns) can close a gate earlier than the open time that a frame was
+started on. Counting the first cycle whose ``ptp_time_i`` shows the new time
+as cycle 0, a frame whose start was decided in cycle 2 or earlier may have
+been judged on the old time base. Its start word appears in cycle 4 + *W* at
+the latest, where *W* is 12, 48 or 120 cycles at 10, 2.5 and 1 Gb/s (28 byte
+times, for the gap that can still run ahead of it). Such a frame is sent in
+full even when its gate closes first, and ``TX_OVERRUN`` counts its words.
+Every frame whose start word appears in cycle 5 + *W* or later fits its open
+time on the new time base.
 
 XGMII receive
 ~~~~~~~~~~~~~

@@ -442,10 +442,35 @@ and across a seconds boundary, is a time step when
    *D* < 1 − ``STEP_THRESHOLD`` or *D* > 2 + ``STEP_THRESHOLD``.
 
 ``STEP_THRESHOLD`` resets to 1000 ns and applies in both directions. Below it
-nothing changes, because every queued event has an absolute time. After a
-small forward step the events that were passed are applied at once, one per
-cycle, and after a small backward step the states already applied stay until
-the time reaches the next event.
+the list runs on, because every queued event has an absolute time. After a
+small backward step the states already applied stay until the time reaches
+the next event.
+
+The queue's lookahead and the open times assume that the time runs evenly,
+so every sample that does not follow the one before by 1 or 2 ns, whatever
+the size of the difference, starts a catch-up in the scheduler. We count the
+first cycle whose ``ptp_time_i`` shows the new time as cycle 0.
+
+* Every open time reads 0 from cycle 2 on, so selection starts no frame on an
+  open time of the old time base. The catch-up ends seven cycles after the
+  uneven sample, or seven cycles after the last passed entry was applied if
+  that is later, and the open times read 0 until then. With ``GATE_ENABLED``
+  clear they keep their all-ones value.
+* An entry that a forward step passed reaches ``tx_gate_state_o`` in cycle 2
+  at the latest, and each further passed entry follows one cycle after the
+  one before, in order. A state that was already on its way to the wire when
+  the step came counts as the first. No passed entry is left out on
+  ``tx_gate_state_o``, so a step that passes *k* entries shows the last of
+  them in cycle *k* + 1.
+* Entries that the walker had not yet queued when the step passed them come
+  at the walker's pace, about one every two cycles, and are applied as they
+  reach the head of the queue. This needs a step larger than the queue's
+  horizon, so a raised ``STEP_THRESHOLD``.
+* While a config change cuts the queue at a cycle start, the passed entries
+  take the normal apply path, which adds up to six cycles.
+
+Frames on the wire at a step are covered in the interface chapter (XGMII
+transmit).
 
 A step above the threshold restarts the engine while a list runs or the first
 list has been started. The restart goes as follows:
@@ -515,7 +540,8 @@ Apply timing
 An entry scheduled at time *S* changes ``tx_gate_state_o`` at the first cycle
 whose ``ptp_time_i`` is at or after *S* − ``EGRESS_LATENCY``, or at most two
 cycles later. The same holds for hold and release inside the block, and
-across config changes.
+across config changes. Entries passed by a time step follow the rule of
+"Time steps".
 
 Internally the apply stage compares event times with ``ptp_time_i`` plus the
 egress latency plus 13 ns (seven cycles, rounded down). Events that fall due
@@ -535,7 +561,8 @@ on average the queue always reaches past the horizon at 1 Gb/s.
 
 The horizon is the maximum frame time at the link speed plus the egress
 latency plus 64 ns. The minimum run is 68, 269 or 672 ns at 10, 2.5 and
-1 Gb/s. An open time understates the real one by at most 1.3 ns. It reads 0
+1 Gb/s. While the time runs evenly an open time understates the real one by at most
+1.3 ns, and after a time step it reads 0 as "Time steps" gives. It reads 0
 for up to five cycles at the start of a run that follows the previous run by
 less than 20 ns, and while a run whose end is not yet queued is shorter than
 a minimum frame.
