@@ -563,3 +563,71 @@ test or run that covers it. The tests are in ``dv/tests/tsync`` and
      - ``ts_regs_sync_egress_queued`` (a grandmaster Sync held at the
        builder until its time-out). No test checks the count across a
        reusing trigger
+   * - A ``Q_MAX_SDU`` or a stated ``len`` of 2041 to 2047 needs 256 lines,
+       which the 8-bit line need wrapped to 0, so admission always found
+       room and later frames overwrote queued ones
+     - serious
+     - The line need holds 256. Every other byte-to-line and byte-to-word
+       count of the queues and of selection was checked for the same wrap
+     - ``tx_sdu_need_*``, ``unit-eq_mgr``
+   * - ``Q_MAX_SDU`` 0 was taken as a limit of 0 bytes and dropped every
+       frame of its class
+     - minor
+     - 0 means the MAC's largest SDU, 1524 bytes, in admission and in
+       ``room``
+     - ``tx_sdu_zero_10g``, ``tx_sdu_zero_1g``, ``unit-eq_mgr``
+   * - ``ENABLE`` cleared in the cycle after selection decided a start: the
+       registered start met a head withdrawn without a pop
+     - minor
+     - Offers fall with the queue's run state, and selection sends a start
+       only while its head is still offered
+     - ``tx_disable_queued_s1`` to ``_s4``, ``unit-eq_mgr``, ``unit-tx_sel``
+   * - A forward time step below ``STEP_THRESHOLD``: for about ten cycles the
+       open times came from samples of the old time base, so frames started
+       that met their closed gate, also on passed entries applied late
+     - serious
+     - Every uneven time sample starts a catch-up in the scheduler, in which
+       every open time reads 0 until the open side has seen the new time.
+       The interface chapter states which frames may still meet their gate
+     - ``gcl_step_fit_10g``, ``gcl_step_random_10g``, ``gcl_step_random_1g``,
+       ``gcl_step_replay_10g``, ``gcl_step_replay_1g``, ``unit-gcl_sched``
+       (step epochs)
+   * - An entry passed by a small forward step reached ``tx_gate_state_o``
+       eight cycles after the step, because the lookahead hid the apply path
+     - serious
+     - During a catch-up the head of the queue is compared with the
+       registered PTP time alone and a due entry goes to the view and the
+       wire at once, one per cycle and in order
+     - ``gcl_step_pass_10g``, ``gcl_step_pass_1g``, ``gcl_step_pass_lat_10g``,
+       ``unit-gcl_sched`` (step epochs)
+   * - A start word with ``/T/``, ``/E/`` or 0x9C in lanes 1 to 3 that cut an
+       mPacket counted only the cut mPacket, and the same word straight after
+       an end lost its count in the hold-back's tail slot
+     - minor
+     - The decoder flags the refused start word beside the cut mPacket's
+       record or alone, and a second code error in one cycle is counted in
+       the next cycle without one
+     - ``rx_start_fault_*``, ``unit-mm_rx``, the reassembly proof
+   * - A reset on the core's ``rst_n`` alone, falling close to an edge while
+       an increment, rate or step request was on its way, cleared the
+       request between edges, so the clock unit could take partly cleared
+       bits or go metastable and every port's time moved
+     - serious
+     - The core reset is asserted on the clock through two flops, which are
+       cleared at once only while ``time_rst_n`` is low too
+     - ``tsync/reset_edge.sby`` (asynchronous resets between edges, planted
+       bug P10), ``tsync/reset.sby``, the core's reset tests
+   * - The time bus and the transmit taps gave the route across the chip and
+       the skew between the core and the ports no share of the cycle, and
+       ``ptp_time_o`` carried the load of one light input
+     - minor
+     - Both blocks split those buses' cycle into 35% for the sender, 45% for
+       the route and 20% for the receiver, each end registers them at the
+       pin, and the loads are four branches (``ptp_time_o``) and two
+       (``xgmii_tx_o``)
+     - ``make synth``, ``make synth-tsync``, ``make pnr``, ``make pnr-tsync``
+   * - The core's line and branch figures below 90%, or a core file without
+       coverage data, were printed but did not fail ``make coverage``
+     - minor
+     - The core's shortfalls fail the run as the port's do
+     - ``make coverage``

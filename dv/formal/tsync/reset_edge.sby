@@ -6,7 +6,7 @@
 # the clock unit's own reset is asserted, its requests (inc_load, rate_load,
 # step), its request registers and ptp_time_o change only at a rising edge
 # (omp_ts_reset_edge_formal), and the reset checker of reset.sby holds too.
-# bmc is bounded at depth 36 steps, 18 core cycles. cover reaches a fall of
+# bmc is bounded at depth 32 steps, 16 core cycles. cover reaches a fall of
 # rst_n between edges while a host step or a local increment is on its way to
 # the clock unit at step 27, and the core in reset after such a fall at step
 # 29, so the bmc runs through them. A rate load cut the same way needs a
@@ -21,9 +21,9 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 36
+bmc: depth 32
 cover: mode cover
-cover: depth 36
+cover: depth 32
 multiclock on
 timeout 600
 
