@@ -179,19 +179,19 @@ full even when its gate closes first, and ``TX_OVERRUN`` counts its words.
 Every frame whose start word appears in cycle 5 + *W* or later fits its open
 time on the new time base.
 
-The one exception is a frame started just before a ``GCL_CTRL`` write closes
-its gate, for example by setting ``GATE_ENABLED`` or changing
-``ADMIN_GATE_STATES`` while no list runs. We count from cycle *A*, the first
+A ``GCL_CTRL`` write can close a gate under a frame in the same way, for
+example by setting ``GATE_ENABLED`` or changing ``ADMIN_GATE_STATES`` while no
+list runs. We count from cycle *A*, the first
 cycle of the write's APB access phase. Selection sees the closed gate from
 *A* + 2, and ``tx_gate_state_o`` falls in *A* + 4. A frame already on the wire,
 or one whose start was decided in *A* + 1 or earlier, is sent in full, and
 ``TX_OVERRUN`` counts its words that are taken after the gate has closed. Its
-start word reaches ``xgmii_tx_o`` two cycles after the decision, or up to W
-cycles later while the gap after a previous frame runs (W is 12, 48 or 120 at
-10, 2.5 and 1 Gb/s). From *A* + 4 + W on, every start word on ``xgmii_tx_o``
+start word reaches ``xgmii_tx_o`` two cycles after the decision, or up to *W*
+cycles later while the gap after a previous frame runs (*W* as above). From
+*A* + 4 + *W* on, every start word on ``xgmii_tx_o``
 fits the new state. A write that leaves the gate open but shortens its open
 time (setting ``GATE_ENABLED`` under a running list, say) reaches the fit test
-one cycle later, so there the bounds are *A* + 2 and *A* + 5 + W.
+one cycle later, so there the bounds are *A* + 2 and *A* + 5 + *W*.
 
 XGMII receive
 ~~~~~~~~~~~~~

@@ -480,7 +480,8 @@ module omp_tx_formal
       .express_chan_valid_i(chans[MacExpress].valid),
       .tx_ce_i             (tx_ce),
       .xgmii_i             (xgmii_tx),
-      .wire_gates_i        (wire_gates)
+      .wire_gates_i        (wire_gates),
+      .ptp_time_i          ('0)
   );
 
   // Express start given while the preemptable MAC holds a frame. The wait

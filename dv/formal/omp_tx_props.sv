@@ -13,7 +13,8 @@ module omp_tx_props
     parameter type xgmii_t = omp_xgmii_t,
     parameter int unsigned ChannelFirstWordCycles = 3,
     parameter bit CheckGate = 1'b1,
-    parameter bit CheckWait = 1'b1
+    parameter bit CheckWait = 1'b1,
+    parameter bit CheckSteps = 1'b0
 ) (
     input logic                          clk_i,
     input logic                          rst_ni,
@@ -23,7 +24,8 @@ module omp_tx_props
     input logic                          express_chan_valid_i,
     input logic                          tx_ce_i,
     input xgmii_t                        xgmii_i,
-    input logic         [NumClasses-1:0] wire_gates_i
+    input logic         [NumClasses-1:0] wire_gates_i,
+    input omp_time_t                     ptp_time_i
 );
 
   localparam int unsigned WaitBytesMax = ExpressWaitBaseBytes + 3 * ExpressWaitStepBytes +
@@ -145,6 +147,62 @@ module omp_tx_props
 
   assign frame_byte = tx_ce_i && phase_q == WireFrame && classed_q && data_lanes;
   assign gate_violation = frame_byte && !wire_gates_i[class_q];
+
+  // Time steps. A frame whose start was decided before a step of ptp_time
+  // could be seen may meet its closed gate, and its start word comes at most
+  // 4 + W cycles after the first cycle with the new time (W is 120 cycles at
+  // 1 Gb/s). So a frame that starts within StepExcuseCycles of an uneven time
+  // sample is left to the testbench, which knows the speed and the exact rule.
+  localparam int unsigned StepExcuseCycles = 125;
+  localparam int unsigned SinceStepWidth = 8;
+
+  logic                      uneven_time;
+  logic [SinceStepWidth-1:0] since_step_q;
+  logic                      step_excused_q;
+
+`ifndef FORMAL
+  if (CheckSteps) begin : g_steps
+    omp_time_t last_time_q;
+    logic      time_seen_q;
+    longint    time_delta;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        time_seen_q <= 1'b0;
+      end else begin
+        time_seen_q <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      last_time_q <= ptp_time_i;
+    end
+
+    assign time_delta = (longint'(ptp_time_i.sec) - longint'(last_time_q.sec)) * NsPerSecond +
+        longint'(ptp_time_i.ns) - longint'(last_time_q.ns);
+    assign uneven_time = time_seen_q && time_delta != 1 && time_delta != 2;
+  end else begin : g_no_steps
+    assign uneven_time = 1'b0;
+  end
+`else
+  assign uneven_time = 1'b0;
+`endif
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_step_q   <= '1;
+      step_excused_q <= 1'b0;
+    end else begin
+      if (uneven_time) begin
+        since_step_q <= '0;
+      end else if (since_step_q != '1) begin
+        since_step_q <= since_step_q + 1'b1;
+      end
+      if (tx_ce_i && phase_q == WireIdle && start_word) begin
+        step_excused_q <= uneven_time || since_step_q <= SinceStepWidth'(StepExcuseCycles);
+      end
+    end
+  end
 
   // Express wait. The count runs over the clock enables after the command.
   // The express start word is the first start word taken after the command
@@ -274,7 +332,8 @@ module omp_tx_props
 `else
   if (CheckGate) begin : g_gate_check
     gate_closed_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) frame_byte |-> wire_gates_i[class_q]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        frame_byte && !step_excused_q |-> wire_gates_i[class_q]);
   end
   start_code_known_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

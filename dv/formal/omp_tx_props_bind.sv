@@ -1,5 +1,7 @@
 // Transmit properties bound into the top for simulation
-bind omp_tsn_port omp_tx_props u_tx_props (
+bind omp_tsn_port omp_tx_props #(
+    .CheckSteps(1'b1)
+) u_tx_props (
     .clk_i               (clk),
     .rst_ni              (rst_core_n),
     .cmd_i               (sel_cmd),
@@ -8,5 +10,6 @@ bind omp_tsn_port omp_tx_props u_tx_props (
     .express_chan_valid_i(chans[omp_pkg::MacExpress].valid),
     .tx_ce_i             (tx_ce_i),
     .xgmii_i             (xgmii_tx_o),
-    .wire_gates_i        (wire_gates)
+    .wire_gates_i        (wire_gates),
+    .ptp_time_i          (ptp_time_i)
 );

@@ -14,5 +14,6 @@ bind tb_mm_tx omp_tx_props #(
     .express_chan_valid_i(chan[omp_pkg::MacExpress].valid),
     .tx_ce_i             (tx_ce),
     .xgmii_i             (xgmii),
-    .wire_gates_i        (gates)
+    .wire_gates_i        (gates),
+    .ptp_time_i          ('0)
 );

@@ -2333,11 +2333,9 @@ endtask
 
 // The monitor judges closed gates during these tests, because a frame whose
 // start was decided before a step may rightly run into its gate's close. The
-// bound gate property knows no such exception, so it is off meanwhile.
+// bound gate property leaves frames that start soon after a step to it.
 task automatic gcl_gate_check_by_test(input bit on);
   gate_judged_by_test = on;
-  if (on) $assertoff(0, u_dut.u_tx_props);
-  else $asserton(0, u_dut.u_tx_props);
 endtask
 
 // Two entries of 3000 ns. A step lands past the next entry, which must reach
