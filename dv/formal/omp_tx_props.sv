@@ -148,11 +148,12 @@ module omp_tx_props
   assign frame_byte = tx_ce_i && phase_q == WireFrame && classed_q && data_lanes;
   assign gate_violation = frame_byte && !wire_gates_i[class_q];
 
-  // Time steps. A frame whose start was decided before a step of ptp_time
-  // could be seen may meet its closed gate, and its start word comes at most
-  // 4 + W cycles after the first cycle with the new time (W is 120 cycles at
-  // 1 Gb/s). So a frame that starts within StepExcuseCycles of an uneven time
-  // sample is left to the testbench, which knows the speed and the exact rule.
+  // Time steps. A frame on the wire at a step of ptp_time, or one whose start
+  // was decided before the step could be seen, may meet its closed gate. The
+  // start word of the latter comes at most 4 + W cycles after the first cycle
+  // with the new time (W is 120 cycles at 1 Gb/s). So such frames, and every
+  // frame that starts within StepExcuseCycles of an uneven time sample, are
+  // left to the testbench, which knows the speed and the exact rule.
   localparam int unsigned StepExcuseCycles = 125;
   localparam int unsigned SinceStepWidth = 8;
 
@@ -200,6 +201,8 @@ module omp_tx_props
       end
       if (tx_ce_i && phase_q == WireIdle && start_word) begin
         step_excused_q <= uneven_time || since_step_q <= SinceStepWidth'(StepExcuseCycles);
+      end else if (uneven_time && phase_q != WireIdle) begin
+        step_excused_q <= 1'b1;
       end
     end
   end

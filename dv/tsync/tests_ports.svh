@@ -1439,13 +1439,18 @@ task automatic pt_core_reset_test();
   pt_program_gates(first_due);
   while (dut_time_ns() < first_due + 20_000) wait_cycles(CoreDut, 1000);
 
-  // Reset inside a frame of port 0
+  // Reset inside a frame of port 0. The core takes rst_n in on the clock and
+  // sends on in this cycle and the next, so the frame must have words left
+  // past them, and it is cut when the core enters reset.
   forever begin
     wait_negedge(CoreDut);
-    if (core_current[0] != null && msg_req[CoreDut][0].valid === 1'b1) break;
+    if (core_current[0] != null && msg_req[CoreDut][0].valid === 1'b1 &&
+        core_current[0].bytes.size() + 16 <= core_len[0]) break;
   end
   rst_n[CoreDut] = 1'b0;
   dut_reset_fs = now_fs();
+  wait_until_edge(CoreDut, edge_count[CoreDut] + 2);
+  wait_negedge(CoreDut);
   for (int p = 0; p < NumRealPorts; p++) begin
     if (core_current[p] != null) begin
       core_cut[p]++;
