@@ -60,8 +60,9 @@ The tools behind each step are listed in `tools/README.rst`.
 
 - Egress queue manager: eight class queues in a 32 KB single-port buffer with
   even-cycle writes and odd-cycle reads, partitions set by registers,
-  queueMaxSDU and no-room drops, cut-through for express classes with
-  store-and-forward fallback, underrun and error endings on the wire.
+  queueMaxSDU (0 for the MAC's largest SDU) and no-room drops, cut-through
+  for express classes with store-and-forward fallback, underrun and error
+  endings on the wire.
 - Transmission selection: strict priority per MAC, frame preemption status
   table, exact guard band per speed, hold and release, byte budget for
   preemptable fragments, resume and abandonment of a suspended remainder.
@@ -74,9 +75,11 @@ The tools behind each step are listed in `tools/README.rst`.
   per-class open runs, open times capped while a change is computed and,
   with no list running, at the first list's ConfigChangeTime, apply timing
   with the egress latency, bank swap and copy-back, a pending change that a
-  new ConfigChange replaces or an admin bank write withdraws, and a restart
+  new ConfigChange replaces or an admin bank write withdraws, a restart
   that the calculator refuses stopping the list at the admin gate states
-  with a config error.
+  with a config error, and after every uneven time sample a catch-up that
+  puts entries passed by a step on the wire at once and holds the open
+  times at 0 until they are computed on the new time.
 - Config change calculator: ConfigChangeTime by a 64-by-32 restoring
   division, and the restart rule for a base later than the reference, shared
   by the gate list engine and the stream gates.
@@ -113,7 +116,7 @@ names the target that measured it.
 
 | Target | Requirement | Measured |
 | --- | --- | --- |
-| Gate change at the egress interface | within 2 cycles of its time less the egress latency | at most 1 cycle late in every gate-list, config-change, time-step and whole-port test (`make test`) |
+| Gate change at the egress interface | within 2 cycles of its time less the egress latency | at most 1 cycle late in every gate-list, config-change, time-step and whole-port test, and an entry passed by a forward time step within 2 cycles of the first cycle that shows the new time (`gcl_step_pass_*`, `make test`). A step that passes *k* entries shows the last in cycle *k* + 1 (see the known issues) |
 | Back-to-back 64-byte frames at 10 Gb/s | no underrun in 100,000 frames | 0 underruns and line rate within 104 ppm (`tx_throughput_10g`, `make test`), and 0 underruns over 100,000 frames with R-tags, stream identification, gates and recovery on in both directions (`make top-cls_b2b_100k TOP_LISTS=dv/tests/long_cls.txt`, outside CI) |
 | Express start under preemptable load | within the reference model's bound | 40 to 100 cycles at 10 Gb/s (bound 101 to 183), 138 to 442 at 2.5 Gb/s (bound 341 to 669), 325 to 1128 at 1 Gb/s (bound 822 to 1641) (`make test`) |
 | Express start on an idle link | 20 cycles from the head of the queue | 7 cycles at 10 Gb/s and 4 at 2.5 and 1 Gb/s (`tx_single_*`, `make test`) |
@@ -190,6 +193,25 @@ names the target that measured it.
   disable rule clears it at the first clock edge, before anything reads it.
   The other survivors (M04, M06, M10, M12) pass only through a proof record
   of `make mutants-equiv` that matches the current files.
+- A forward time step that passes several entries puts them on
+  `tx_gate_state_o` one a cycle, so only the first meets the 2-cycle target
+  and the *k*-th comes in cycle *k* + 1 after the step. Entries that the
+  walker had not yet queued come at its pace, about one every two cycles, and
+  while a config change cuts the queue the passed entries take the normal
+  apply path, up to six cycles more (the specification's Time steps section).
+- A frame tagged by sequence generation whose stated `len` is 2042 to 2047
+  gets a length that wraps past 2047 when the R-tag's 6 bytes are added. From
+  reading the RTL, the queues then judge it against a limit of a few bytes
+  and drop it as `DROP_SDU`, the count of a frame over any `Q_MAX_SDU`. No
+  test sends such a frame.
+- A cut-through express frame decided before a `GCL_CTRL` write that closes
+  its gate could start later than the interface chapter's bound when its
+  data channel stays silent, because the MAC merge lets such a start wait.
+  This comes from reading the RTL and no test builds the case.
+- The three CCT registers of the gate list and of each stream gate change
+  together, but a host that reads them one by one across that cycle can get
+  new seconds with old nanoseconds. No status bit tells when the value is
+  settled.
 
 ## Time synchronization core (in development)
 
@@ -224,8 +246,9 @@ has been shown so far.
   nanoseconds and 32-bit fraction with registered carries, the synchronized
   increment the local one times (1 + y) with a clamp of up to 1000 ppm,
   steps with a step count, a host read of both clocks in one cycle, and the
-  grandmaster's set, step and trim. A reset on `rst_n` alone keeps the
-  clocks, their increments and rate, and `ptp_time_o` running.
+  grandmaster's set, step and trim. A reset on `rst_n` alone is taken in on
+  the clock, so no request to the clock unit is cleared between edges, and
+  it keeps the clocks, their increments and rate, and `ptp_time_o` running.
 - Timestamp taps on each port's receive and transmit XGMII at 1, 2.5 and
   10 Gb/s, from the lane, a 16-fraction-bit phase and latency registers,
   with parsing, FCS and length checks at word rate, SMD-S and SMD-C
@@ -275,7 +298,7 @@ gives every test's figure.
 | Equivalence | routed netlist proved equal to its RTL | proved in two links, each with exit 0: the synthesized netlist that layout read against the RTL (351 s, 5.3 GB) and the routed netlist against it, register by register (53 s) (`make equiv-tsync`) |
 | Gate-level test | the synthesized core passes a top-level test | `sync_lock_offsets_below` passes with netlist cores: peer delay, Sync and Follow_Up, and the end station's servo locking from 1 ns below its step threshold (`make gls-tsync`, 574 s) |
 | Reset from an unknown state | every control output known from the first cycle after reset | every listed control output known in each of the 17,268 cycles after reset, 29,004 of 45,760 flops still unknown then, 64 of them among the 16,496 flops with a reset (`make reset-x-tsync`) |
-| Proofs | ordering, nothing lost or duplicated, progress within a bound | job queue, clock unit and frame builder proved unbounded (k-induction at depths 6, 5 and 10); the arithmetic unit's answer times bounded at 45 cycles past its covers' step 40, and the clock through a reset on `rst_n` alone bounded at 24 past its covers' step 17; five planted bugs each caught (`make formal`) |
+| Proofs | ordering, nothing lost or duplicated, progress within a bound | job queue, clock unit and frame builder proved unbounded (k-induction at depths 6, 5 and 10); the arithmetic unit's answer times bounded at 45 cycles past its covers' step 40, the clock through a reset on `rst_n` alone bounded at 24 past its covers' step 13, and a reset on `rst_n` falling between clock edges bounded at 32 half-cycle steps past its covers' step 29 (`tsync/reset_edge.sby`); six planted bugs each caught (`make formal`) |
 | Coverage | 90% of lines and branches | 98.4% of lines (2,307 of 2,345) and 97.5% of branches (1,006 of 1,032) of `rtl/tsync/`, tallied from the core's own runs with 478 points whose statement is a `return` left out; every core test, two-port test and unit seed of the core passes under Verilator but `ts_reset_core_sync` (below). Measured by the coverage script's tests-only run of the core's runs after the last changes, not by a whole `make coverage` |
 
 ### Known issues of the core
@@ -328,6 +351,21 @@ gives every test's figure.
   more (only a reset of the clock unit in the middle of a write can leave
   it there), and no test checks the egress time-out of a Sync that a new
   trigger reuses while it waits at the frame builder.
+- The proof of a reset on `rst_n` between clock edges
+  (`tsync/reset_edge.sby`) treats a clear between edges as the failure but
+  does not model metastability, and a rate load cut by the reset is not
+  reached within its depth of 32 steps.
+- A reset on `time_rst_n` alone still clears the clock unit at once, while
+  the core's captures and servo, which sample the clock unit, run on. The
+  values they take in that cycle are of a clock that has just been reset and
+  are not used as a time, but a capture flop can go metastable. No test or
+  proof looks at it.
+- `tx_ce_i` and `rx_ce_i` come from each port's PCS under the ordinary 30%
+  budget and feed the stamp captures before any register, so a route from a
+  PCS across the chip is not budgeted for them as it is for the time bus and
+  the transmit taps.
+- The eight-port configuration is synthesized with the four-port load on
+  `ptp_time_o`.
 
 ## Layout
 
