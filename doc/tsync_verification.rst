@@ -393,6 +393,17 @@ of 32 intervals.
      - The access is taken with two wait states after ``rst_n``, and refused
        or taken after ``time_rst_n`` as its first access cycle falls.
 
+The testbench follows the interface chapter's reset timing. After ``rst_n``
+falls in cycle *m*, the core still works in cycles *m* and *m* + 1, so the
+testbench puts its model of the core in reset from cycle *m* + 2 and only
+then cuts the open message frames and returns its copy of ``CTRL`` to the
+reset values. With ``time_rst_n`` low as well the core is in reset at once.
+The reset checker bound into every core starts its quiet spell at the same
+point, when the core enters reset. ``ts_ports_core_reset`` does the same with
+two real ports. It lets ``rst_n`` fall only inside a frame that still has at
+least 16 bytes to send, and counts that frame as cut once the core has
+entered reset.
+
 Every role change in ``err_role_sync`` is also checked right after the write.
 The port's ``PD_STATUS`` reads no result and no lost count, its interrupt bit
 is set if it was asCapable, and unless it is Disabled its next Pdelay_Req
@@ -724,13 +735,36 @@ them.
      - ``omp_tsync``, one port, idle links, a host that writes the clock
        registers at will, free Sync results and free answers of the
        arithmetic unit
-     - From the fall of ``rst_n`` alone until the host's first write or the
-       first Sync result after the release, the clock unit gets no new
-       increment, rate or step, keeps its increments and step count, and
-       ``ptp_time_o`` advances by the whole nanoseconds of its increment or
-       one more
-     - bounded at 24 cycles. The covers reach a cut increment job at step
-       11 and the release after a cut host step at step 17
+     - From the core's entry into a reset on ``rst_n`` alone until the
+       host's first write or the first Sync result after the release, the
+       clock unit gets no new increment, rate or step, keeps its increments
+       and step count, and ``ptp_time_o`` advances by the whole nanoseconds
+       of its increment or one more
+     - bounded at 24 cycles. The covers reach the release after a cut
+       increment job at step 9 and after a cut host step at step 10, and a
+       checked ``ptp_time_o`` after a cut host step at step 13
+   * - ``reset_edge``
+     - ``omp_tsync`` as for ``reset``, with the host writing ``CTRL``,
+       ``LOCAL_INC_FRAC``, ``LOCAL_INC_NS``, ``TRIM``, ``SET_NS`` and
+       ``TIME_CMD``. The harness toggles the clock, each solver step is half
+       a cycle, and both resets may change at every step
+     - Unless the clock unit's own reset is asserted, its increment, rate
+       and step requests, its request registers and ``ptp_time_o`` change
+       only at a rising clock edge. The checker of ``reset`` is bound too
+     - bounded at 32 steps (16 cycles). The covers reach a fall of ``rst_n``
+       between two edges while a host step or a local increment is on its
+       way to the clock unit at step 27, and the core in reset after such a
+       fall at step 29
+
+``reset_edge`` is the only setup in which a reset can fall between two
+clock edges, so it runs with ``multiclock on`` and the clock is a signal of
+the harness rather than the solver's step. The falls it reaches cut a host
+step and a local increment. A rate load cut the same way needs a servo
+answer to a host write, which does not fit in 32 steps, but its strobe is
+reset by the same core reset as the other two. Metastability is not
+modelled. A register that a reset clears between edges already fails the
+proof, which is the case that could go metastable on silicon. The bmc took
+87 s and 97 s in two runs on the shared machine.
 
 Each setup has one planted bug in ``dv/formal/planted_bugs.tsv``, and its
 proof must fail on it.
@@ -763,6 +797,11 @@ proof must fail on it.
      - ``service:bmc``
      - The Sync receipt job starts at the second step of its program
      - fails at step 37 (``answer_on_time_a``)
+   * - P10
+     - ``reset_edge:bmc``
+     - The core's reset synchronizer is cleared by ``rst_n`` alone, so a
+       fall of ``rst_n`` clears the strobes to the clock unit between edges
+     - fails at step 27 (``requests_on_edge_a``)
 
 Under ``make -j2 formal-tsync`` the ten tasks and five planted bugs took 1.9
 minutes on the shared machine and 3.3 core-minutes, and 2.2 to 2.3 minutes
@@ -770,7 +809,8 @@ after the arithmetic unit was split. The longest task was the
 service cover at 68 s, then the reset bmc at 36 s and the clock proof at
 26 s. The rest took 3 s or less each. Under ``make -j2 formal`` the same
 tasks took within 5 s of these times, and the whole run with the port's
-setups passed in 13.7 minutes.
+setups passed in 13.7 minutes. These times were taken before the
+``reset_edge`` setup was added.
 
 The proofs leave out some of the Arithmetic section. The wait bounds (420
 cycles for a plain job and 190 for the urgent ones at eight ports) are not
@@ -995,15 +1035,16 @@ on ``TEST PASSED`` and exit status 0, and a failure fails the target unless
 the list marks it ``KNOWN`` or ``dv/coverage/known_verilator.tsv`` gives its
 cause under Verilator alone. ``make test-verilator`` judges the same runs.
 
-The counters of every run go into one report, but each block is tallied
-from its own runs. The core's figure covers the files of ``rtl/tsync/`` over
-the core's runs only, and the files it shares with the port (``omp_pkg``,
+The counters of every run go into one report, but each block is tallied from
+its own runs. The core's figure covers the files of ``rtl/tsync/`` over the
+core's runs only, and the files it shares with the port (``omp_pkg``,
 ``omp_rst_sync``, ``omp_crc32`` and ``omp_regs_counters``) count for the port,
-from the port's runs. The target is 90% of lines and 90% of branches. A
-figure below it is printed as an unmet target of the core and does not fail
-``make coverage``. The per-file table is ``build/cov/summary_tsync.txt`` and
-the points never reached are listed in ``build/cov/unreached_tsync.txt``.
-There are no exclusions for the core.
+from the port's runs. The target is 90% of lines and 90% of branches. A core
+figure below it fails ``make coverage`` as a port figure does, and so does a
+file of ``rtl/tsync/`` that has code but no coverage data, or a run in which
+no test of the core passed. The per-file table is
+``build/cov/summary_tsync.txt`` and the points never reached are listed in
+``build/cov/unreached_tsync.txt``. There are no exclusions for the core.
 
 Every run of the core passes under Verilator except ``ts_reset_core_sync``,
 whose cause ``dv/coverage/known_verilator.tsv`` gives (the test, not the
@@ -1011,7 +1052,8 @@ design). Points whose statement is a ``return`` are left out of both blocks'
 figures, because Verilator 5.052 counts no hit on them however often they
 run (a function with ``if (s) return a;`` reads 0 hits on that arm). The
 figures below were tallied by the script's own report over the core's runs
-of a tests-only run of the coverage script on the current RTL.
+of a tests-only run of the coverage script on the RTL before the core reset
+was taken in on the clock.
 
 .. list-table::
    :header-rows: 1

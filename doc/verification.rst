@@ -224,13 +224,14 @@ The top-level testbench in ``dv/tb`` drives the ports with a fabric model
 1, 2.5 and 10 Gb/s), a time base that advances 1.876 ns a clock and can step,
 and an APB master. A wire monitor decodes every mPacket, checks each FCS and
 mCRC with its own CRC, reassembles fragments as a link partner would, and
-checks every word against ``tx_gate_state_o``. Test frames come from a frame
-library built with scapy. After each test the monitor's capture is checked
-again outside the simulator: zlib recomputes every FCS and mCRC and tshark
-dissects the delivered frames, R-tags included. The expected gate states, fits
-and bounds come from the reference model ``omp_ref_pkg``, and the received
-frames' fate from ``omp_rx_ref_pkg`` and ``omp_cls_ref_pkg``, all written from
-the specification without reading the RTL.
+checks every word against ``tx_gate_state_o`` (the time step tests take over
+that check, as described under Gate schedule across time steps). Test frames
+come from a frame library built with scapy. After each test the monitor's
+capture is checked again outside the simulator: zlib recomputes every FCS and
+mCRC and tshark dissects the delivered frames, R-tags included. The expected
+gate states, fits and bounds come from the reference model ``omp_ref_pkg``,
+and the received frames' fate from ``omp_rx_ref_pkg`` and ``omp_cls_ref_pkg``,
+all written from the specification without reading the RTL.
 
 The test lists are ``dv/tests/list_*.txt``. A test that fails and cannot be
 fixed at once stays in its list with a ``KNOWN`` mark and a reason, and the
@@ -459,16 +460,25 @@ only at step 34.
 
 The same properties run as concurrent SVA in simulation. The top-level
 testbench binds ``omp_tx_props`` into ``omp_tsn_port`` for the gate and
-express wait properties. The reassembly property is part of the assertions
-at the end of ``omp_mm_rx``, in the form the receiver can check by itself: a
-frame ends good only when the CRC of the words it delivered matches the FCS
-it accepted, a continuation is joined only to the open frame of its number
-and count, and every output frame begins with a first word. It runs in every
-top-level test and in ``unit-mm_rx``. ``unit-mm_tx`` binds ``omp_tx_props`` with the express
-wait alone, because its testbench plays selection and closes a gate under a
-frame on purpose to check the overrun event. ``unit-tx_sel`` has no MAC merge
-and no wire, so neither transmit property applies there, and selection's own
-assertions run instead.
+express wait properties. There the gate property has one exception, set by its
+``CheckSteps`` parameter. It watches ``ptp_time_i``, and a frame that is on
+the wire at a sample that does not follow the one before by 1 or 2 ns, or
+whose start word comes within 125 cycles of such a sample, is left to the
+testbench. The interface chapter lets some of these frames meet their closed
+gate, and 125 cycles covers the latest such start word at 1 Gb/s (4 + 120
+cycles). The assertion stays on in every test, and a test that does not judge
+gates itself still has the wire monitor fail every word taken with its gate
+closed. The proof harnesses tie ``ptp_time_i`` to 0 and build the property
+without the exception. The reassembly property is part of the assertions at
+the end of ``omp_mm_rx``, in the form the receiver can check by itself: a
+frame ends good only when the CRC of the words it delivered matches the FCS it
+accepted, a continuation is joined only to the open frame of its number and
+count, and every output frame begins with a first word. It runs in every
+top-level test and in ``unit-mm_rx``. ``unit-mm_tx`` binds ``omp_tx_props``
+with the express wait alone, because its testbench plays selection and closes
+a gate under a frame on purpose to check the overrun event. ``unit-tx_sel``
+has no MAC merge and no wire, so neither transmit property applies there, and
+selection's own assertions run instead.
 
 Coverage
 --------
@@ -593,6 +603,113 @@ a survivor as proved only while that row matches the current files. Mutant M05 l
 Rows follow their lines when edits move them. M16's line was rewrapped when
 selection took its sizes from the configuration struct, and the row now
 names the rewrapped line with the same fault.
+
+Gate schedule across time steps
+-------------------------------
+
+Every sample of ``ptp_time_i`` that does not follow the one before by 1 or
+2 ns starts a catch-up in the gate list scheduler, as the specification's
+Time steps section gives. Steps above ``STEP_THRESHOLD`` restart the list and
+have their own tests (``gcl_time_step_*``). The tests here cover forward
+steps below it.
+
+The scheduler's unit testbench ends every seed with three step epochs, one
+at each speed. The time base jumps forward by a few nanoseconds, by up to
+1 us, to just past the next queued event, or by 1 to 12 us, and now and
+then a second step follows 2 to 9 cycles after the first. A step never
+passes an event that the walker has not yet handed to the queue. The model
+expects the *k*-th event passed by a step on the wire by cycle *k* + 1 after
+it, in order and never ahead of the events of an earlier step, and checks
+the open times against their bounds from the second cycle after the step.
+A seed fails if no step passed an event or no open time was checked in the
+12 cycles after a step.
+
+The top-level tests are in ``dv/tests/list_gcl.txt``:
+
+* ``gcl_step_pass_*`` runs a list of two 3000-ns entries and steps the time
+  216 to 990 ns forward from 50 to 350 ns before an entry, at 10 and 1 Gb/s
+  and with an egress latency. The passed entry's gates must reach
+  ``tx_gate_state_o`` within two cycles of the first cycle that shows the new
+  time, with no other gate change around the step.
+* ``gcl_step_fit_10g`` opens class 4 for 3000 ns and then closes every gate
+  for 1000 ns. A step of 990 ns leaves 110 ns of the open time, too little
+  for a 200-byte frame, and the frame's last word is taken from 5 cycles
+  before to 13 cycles after the step.
+* ``gcl_step_random_*`` steps random lists 30 to 996 ns forward under
+  traffic in every class, below the default threshold.
+* ``gcl_step_replay_*`` raises the threshold to 10 us and steps 1.5 to 9 us,
+  so that one step passes several entries.
+
+A step can rightly let a frame run into its gate's close, so the last three
+tests set ``gate_judged_by_test``. The wire monitor then logs, for each
+mPacket that the PCS took partly with its gate low, the class, the cycle of
+its start word and the number of such words from the start word on, counted
+the way ``TX_OVERRUN`` counts them, instead of failing. The test judges every
+frame by the rule of the interface chapter's XGMII transmit section. We count
+the first cycle that shows the new time as cycle 0 and take *W* as 28 byte
+times in whole cycles (12, 48 or 120 cycles at 10, 2.5 and 1 Gb/s). A frame
+may meet its closed gate when it was on the wire at the step, or when its
+start word came before cycle 5 + *W*, its gate was open in one of the four
+cycles before the step and its last word was taken at least three edges
+before cycle 2, so that its head was ready for a decision on the old time
+base. Every other frame must have no word logged and must fit the open time
+left at its start on the new time base, from the reference model, with
+6 ns of tolerance. After each part ``TX_OVERRUN`` of every class must
+equal the words the monitor logged for that class. The bound gate property
+stays on through these tests and leaves frames near a step to them, as
+described under Proofs.
+
+Queues and receive start words
+------------------------------
+
+The queue tests are in ``dv/tests/list_tx.txt``. The first two groups run
+at 10 and 1 Gb/s.
+
+* ``tx_sdu_need_*`` sets ``Q_MAX_SDU`` to 2041 to 2047 bytes, a need of 256
+  lines, and sends frames back to back without a stated length or with
+  stated lengths of 2041 to 2047 mixed in, in one class or in several. The
+  edge tests run a phase at 2040 first. Every frame must leave whole and
+  once, or be counted in ``DROP_ROOM``. A dropped frame also fails when a
+  generous count of the lines then in use left room for it. That count keeps
+  every frame that left on its lines until 32 cycles after its end on the
+  wire, and the frame before it on its whole need until 12 cycles after its
+  last word.
+* ``tx_sdu_zero_*`` sets ``Q_MAX_SDU`` of one class to 0. ``room`` must be
+  high while the queue is empty, and frames of up to 1524 bytes, with and
+  without a stated length, must all pass. Frames without a length are then
+  sent back to back and judged as in the need tests with a limit of 1524.
+* ``tx_disable_queued_s1`` to ``_s4`` run 160 trials a seed at 10 Gb/s with
+  preemption active. Six frames of random classes are queued, and ``ENABLE``
+  is cleared 0 to 150 cycles after the fabric goes idle. Frames that left
+  must be whole, no preemptable frame may be left open at the partner, and
+  the rest must be dropped without a count. After ``ENABLE`` rises again
+  every frame must pass, and at the end the transmit counters must match the
+  frames seen, with no abandon and no drop in any class. The assertions of
+  the queue manager and selection that every start meets a running queue and
+  an offered head run throughout.
+
+``unit-eq_mgr`` holds a class with ``Q_MAX_SDU`` of 2041 to 2047 while frames
+without a length fill it, then does the same with stated lengths of 2041 to
+2047, and checks that every admitted frame leaves intact. It also runs random
+traffic with every ``Q_MAX_SDU`` at 0, expecting the drops of a 1524-byte
+limit, and checks that no head is offered in the first cycle of stopped
+queues. ``unit-tx_sel`` withdraws a head in the cycle after the decision,
+for an express and a preemptable class, and its model cancels a start whose
+head has gone.
+
+``rx_start_fault_*`` (express frames or preemptable fragments, at 10 and
+1 Gb/s) sends start words with ``/T/``, ``/E/`` or 0x9C in lane 1, 2 or 3,
+first on an idle line and then cutting an express frame, a first fragment
+or a continuation after 8, 12 or 40 bytes. The receive model counts the cut
+mPacket as a code error and the refused start word as a bad preamble for
+``/T/`` and a code error otherwise, and the rest of a cut frame as orphans.
+The counters are compared with the model after every case, with good
+traffic in between. ``unit-mm_rx`` sends the same start words into express
+frames, first fragments, continuations, orphans and verify mPackets, in the
+preamble and after 8, 12 and 40 bytes, at every speed. It also sends them
+right after an end with ``/T/`` in each lane, with no gap, both on the
+speed's clock enable and on one held high. Its reference receiver takes a
+start word at byte 4 as the start of a new mPacket.
 
 Receive classifier and FRER tests
 ---------------------------------
