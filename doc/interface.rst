@@ -484,8 +484,9 @@ Addresses are byte addresses. *c* is a traffic class (0 to 7), *k* a sub-list
      - ``TX_OVERRUN[c]``
      - counter
      - 0
-     - Words with bytes of class *c* presented while its gate was closed (stays 0
-       in correct operation)
+     - Words of an mPacket of class *c* that the PCS takes while its gate is
+       closed, from the start word on. A word that holds only ``/T/`` and
+       idles is not counted. Stays 0 in correct operation
    * - 0x0400
      - ``GCL_CTRL``
      - RW

@@ -585,6 +585,7 @@ module tb_top;
   logic [7:0] mon_word_gates[$];
   bit mon_word_has_lanes[$];
   bit mon_word_carries[$];
+  logic [7:0] mon_start_gates;
   int unsigned mon_start_cycle;
   longint mon_start_ns;
 
@@ -658,6 +659,8 @@ module tb_top;
       if (mon_word_carries[i] && !mon_word_gates[i][tc]) closed++;
       if (mon_word_has_lanes[i] && !mon_word_gates[i][tc]) closed_mpacket++;
     end
+    // TX_OVERRUN counts the start word too, with its preamble bytes
+    if (!mon_start_gates[tc]) closed_mpacket++;
     if (gate_judged_by_test && closed_mpacket != 0) begin
       gate_closed_log.push_back('{
           tc: tc,
@@ -952,6 +955,7 @@ module tb_top;
           mon_word_gates.delete();
           mon_word_has_lanes.delete();
           mon_word_carries.delete();
+          mon_start_gates = gates;
           mon_start_cycle = cycle;
           mon_start_present_cycle = sof_first_cycle;
           mon_start_ns = now_ns();
