@@ -267,7 +267,7 @@ about 250 ps of it before the register launches.
      - Driven by a BUFx2
    * - ``ptp_time_i``
      - 80% (1501 ps) after the edge
-     - 5% (94 ps) after the edge
+     - 15% (281 ps) after the edge
      - Driven by a BUFx2
    * - Other outputs
      - 70% (1313 ps) after the edge
@@ -277,6 +277,10 @@ about 250 ps of it before the register launches.
      - 35% (657 ps) after the edge
      - 5% (94 ps) after the edge
      - 19 fF
+
+The earliest change of ``ptp_time_i`` is the core's hold of 5% plus the
+route's shortest delay, taken as 10% of the period. The chip's clock tree
+must keep the skew between the core and the ports within that.
 
 Note that ``ptp_time_i`` leaves only 375 ps inside the port, so it must go
 straight into registers (the gate list engine's ``ptp_time_q`` and the first

@@ -191,7 +191,9 @@ repeater, so the load is that of four branches at the default size. The taps
 take ``xgmii_tx_i`` into the frame tracker's input register with only the
 enable in front of it. The hold budget of 5% holds across the route as long
 as the clock skew between the blocks stays below the route's shortest delay,
-which is left to the chip's own timing.
+which is left to the chip's own timing. The ports take that shortest delay
+as 10% of the period, so they time ``ptp_time_i`` as changing no earlier than
+15% after the edge.
 
 Resets
 ------
