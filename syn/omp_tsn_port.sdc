@@ -39,9 +39,9 @@ set_input_delay -max [expr {$send_share + $route_share}] -clock clk $time_in
 
 # The route also delays the earliest change of ptp_time_i, which the core
 # holds for 5% after its edge. We take the route's shortest delay as 10% of
-# the period, so ptp_time_i changes no earlier than 15% after the edge. With
-# only 5% the router padded these inputs for hold with more delay than the
-# 20% left for the setup side.
+# the period, so ptp_time_i changes no earlier than 15% after the edge.
+# Without it the hold padding on these inputs would take more than the 20%
+# left to them on the setup side.
 set route_min [expr {0.10 * $clk_period}]
 set_input_delay -min [expr {$io_min + $route_min}] -clock clk $time_in
 set_output_delay -max [expr {$clk_period - $send_share}] -clock clk $tx_word
