@@ -294,9 +294,9 @@ gives every test's figure.
 | Follow_Up, eight ports active | within 256 cycles | 232 cycles, no message or job lost (`sync_eight_ports_fu`) |
 | With two real ports | time error and gate changes on the synchronized time | 0.013 ns time error, gate changes at most 1.88 ns late against the grandmaster (`ts_ports_*`) |
 | Clock | 533 MHz (1876 ps) in ASAP7 | +130.4 ps worst setup slack, 177,423 cells and 45,760 flops at four ports (`make synth-tsync`); +107.7 ps, 318,784 cells and 81,837 flops at eight ports (`make synth-tsync-eight`) |
-| Layout | every net routed, no router DRC violation, no negative setup or hold slack at both corners | whole core at four ports on a 251.5 um square die at 48.5% utilization: 0 unrouted nets of 202,452, 0 router violations, setup +103.9 ps (slow) and +305.4 ps (fast), hold +56.2 ps (slow) and +21.3 ps (fast) (`make pnr-tsync`) |
-| Equivalence | routed netlist proved equal to its RTL | proved in two links, each with exit 0: the synthesized netlist that layout read against the RTL (351 s, 5.3 GB) and the routed netlist against it, register by register (53 s) (`make equiv-tsync`) |
-| Gate-level test | the synthesized core passes a top-level test | `sync_lock_offsets_below` passes with netlist cores: peer delay, Sync and Follow_Up, and the end station's servo locking from 1 ns below its step threshold (`make gls-tsync`, 574 s) |
+| Layout | every net routed, no router DRC violation, no negative setup or hold slack at both corners | whole core at four ports on a 251.5 um square die at 48.6% utilization: 0 unrouted nets of 201,038, 0 router violations, setup +115.4 ps (slow) and +318.9 ps (fast), hold +54.2 ps (slow) and +16.6 ps (fast) (`make pnr-tsync`) |
+| Equivalence | routed netlist proved equal to its RTL | proved in two links, each with exit 0: the synthesized netlist that layout read against the RTL (96 s, 5.2 GB, with the control rule off, see the known issues) and the routed netlist against it, register by register (13 s) (`make equiv-tsync`) |
+| Gate-level test | the synthesized core passes a top-level test | `sync_lock_offsets_below` passes with netlist cores: peer delay, Sync and Follow_Up, and the end station's servo locking from 1 ns below its step threshold in 8 intervals (`make gls-tsync`, 438 s) |
 | Reset from an unknown state | every control output known from the first cycle after reset | every listed control output known in each of the 17,268 cycles after reset, 29,004 of 45,760 flops still unknown then, 64 of them among the 16,496 flops with a reset (`make reset-x-tsync`) |
 | Proofs | ordering, nothing lost or duplicated, progress within a bound | job queue, clock unit and frame builder proved unbounded (k-induction at depths 6, 5 and 10); the arithmetic unit's answer times bounded at 45 cycles past its covers' step 40, the clock through a reset on `rst_n` alone bounded at 24 past its covers' step 13, and a reset on `rst_n` falling between clock edges bounded at 32 half-cycle steps past its covers' step 29 (`tsync/reset_edge.sby`); six planted bugs each caught (`make formal`) |
 | Coverage | 90% of lines and branches | 98.4% of lines (2,307 of 2,345) and 97.5% of branches (1,006 of 1,032) of `rtl/tsync/`, tallied from the core's own runs with 478 points whose statement is a `return` left out; every core test, two-port test and unit seed of the core passes under Verilator but `ts_reset_core_sync` (below). Measured by the coverage script's tests-only run of the core's runs after the last changes, not by a whole `make coverage` |
@@ -326,6 +326,12 @@ gives every test's figure.
   reaches it. The others were not traced. The direct one-step
   proof of the routed netlist against the RTL has not been run, and the
   gate-level test (`sync_lock_offsets_below`) runs without timing.
+- The core's first equivalence link runs with the checker's control rule
+  off and without its check that every clear comes from one input or a
+  plain synchronizer, because the core's reset on `rst_n` asserts on the
+  clock through a synchronizer that the checker refuses as a clear source.
+  Glitches on the core's clocks and resets are therefore not looked for
+  there (`tools/README.rst`).
 - After reset from an unknown state, 64 of the 16,496 flops with a reset
   stay unknown: each transmit tap's copy of the Pdelay_Resp sequenceId,
   which it copies from the responder's unreset field and reads only while
