@@ -842,29 +842,25 @@ the load.
      - Flops
      - Worst setup slack
      - Run time
-   * - Four ports (``make synth-tsync``)
-     - 177,423
+   * - Four ports (synthesis step of ``make pnr-tsync``)
+     - 175,684
      - 45,760
-     - +130.4 ps
-     - 29 s
+     - +89.3 ps
+     - 96 s
    * - Eight ports (``make synth-tsync-eight``)
-     - 318,784
+     - 316,795
      - 81,837
-     - +107.7 ps
-     - 62 s
+     - +27.8 ps
+     - 141 s
 
-At four ports the worst endpoints are in the divider, its magnitude register
-(``u_arith.u_div.magnitude_q``, +130.4 ps) and its remainder
-(``u_arith.u_div.rem_q``, +140.5 ps). At eight ports they are the seconds of
-the timestamp adders in the taps (``u_stamp.u_add.stamp_o``, +107.7 ps at port
-3's receive tap, and ``u_stamp.u_add.sec3_q``, +114.7 ps), ahead of the
-synchronized clock's step candidate (``u_clock.u_sync.cand_sec_q``,
-+120.8 ps) and the multiplier's partial products (``u_arith.u_mul.partial2_q``,
-+120.9 ps). These are figures of synthesis alone, with an ideal clock, wire
-loads estimated from fan-out and the reset trees not yet buffered, so layout
-will take part of the margin. The estimate of the layout that synthesis
-prints (wires, clock tree and port buffers) meets the clock by 57 ps at four
-ports and by 56 ps at eight.
+These are the runs on the current RTL and constraints, whose four-port
+netlist was laid out. They are figures of synthesis alone, with an ideal
+clock, wire loads estimated from fan-out and the reset trees not yet
+buffered. The estimate of the layout that synthesis prints (wires, clock
+tree and port buffers) meets the clock by 6 ps at four ports, with its latest
+path in the arithmetic unit's time difference (``u_arith.u_tdiff``), and by
+30 ps at eight, with its latest path in port 2's receive stamp adder. The
+layout at four ports then met the clock with +115.4 ps at the slow corner.
 
 Small changes elsewhere in the core move these figures by up to about 100 ps,
 because synthesis rebuilds the wide adders differently. Before the stamp

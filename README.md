@@ -293,7 +293,7 @@ gives every test's figure.
 | Master Sync | within 64 cycles of its trigger | 21 cycles (`sync_eight_ports_fu`) |
 | Follow_Up, eight ports active | within 256 cycles | 232 cycles, no message or job lost (`sync_eight_ports_fu`) |
 | With two real ports | time error and gate changes on the synchronized time | 0.013 ns time error, gate changes at most 1.88 ns late against the grandmaster (`ts_ports_*`) |
-| Clock | 533 MHz (1876 ps) in ASAP7 | +130.4 ps worst setup slack, 177,423 cells and 45,760 flops at four ports (`make synth-tsync`); +107.7 ps, 318,784 cells and 81,837 flops at eight ports (`make synth-tsync-eight`) |
+| Clock | 533 MHz (1876 ps) in ASAP7 | +89.3 ps worst setup slack, 175,684 cells and 45,760 flops at four ports (synthesis step of `make pnr-tsync`); +27.8 ps, 316,795 cells and 81,837 flops at eight ports (`make synth-tsync-eight`) |
 | Layout | every net routed, no router DRC violation, no negative setup or hold slack at both corners | whole core at four ports on a 251.5 um square die at 48.6% utilization: 0 unrouted nets of 201,038, 0 router violations, setup +115.4 ps (slow) and +318.9 ps (fast), hold +54.2 ps (slow) and +16.6 ps (fast) (`make pnr-tsync`) |
 | Equivalence | routed netlist proved equal to its RTL | proved in two links, each with exit 0: the synthesized netlist that layout read against the RTL (96 s, 5.2 GB, with the control rule off, see the known issues) and the routed netlist against it, register by register (13 s) (`make equiv-tsync`) |
 | Gate-level test | the synthesized core passes a top-level test | `sync_lock_offsets_below` passes with netlist cores: peer delay, Sync and Follow_Up, and the end station's servo locking from 1 ns below its step threshold in 8 intervals (`make gls-tsync`, 438 s) |
