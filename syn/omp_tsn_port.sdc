@@ -5,16 +5,17 @@ set clk_period 1876
 create_clock -name clk -period $clk_period [get_ports -quiet {clk clk_i}]
 
 # Port budgets
-# Neighbours (fabric, PCS, APB master) launch and capture on clk
-# and spend up to 30% of the period on their own side of each port. Their
-# earliest change comes 5% after the edge, and the receiver wants our
-# outputs held for 5% after it.
+# Neighbours (fabric, PCS, APB master) launch and capture on clk and spend up
+# to 30% of the period on their own side of each port. Their registers launch
+# behind their own clock trees, like ours, so their earliest change comes 15%
+# after the edge. The receiver wants our outputs held for 5% after it.
 set io_max [expr {0.30 * $clk_period}]
 set io_min [expr {0.05 * $clk_period}]
+set in_min [expr {0.15 * $clk_period}]
 set data_inputs [all_inputs -no_clocks]
 
 set_input_delay -max $io_max -clock clk $data_inputs
-set_input_delay -min $io_min -clock clk $data_inputs
+set_input_delay -min $in_min -clock clk $data_inputs
 set_output_delay -max $io_max -clock clk [all_outputs]
 set_output_delay -min [expr {-$io_min}] -clock clk [all_outputs]
 
@@ -27,23 +28,15 @@ set_output_delay -min [expr {-$io_min}] -clock clk [all_outputs]
 # its pin to its registers. The sender needs the larger share because its own
 # clock tree takes about 250 ps of it before the register launches, while the
 # receiver's tree only adds to its time. The core's constraints use the same
-# split. The hold budgets stay those of the other ports, because the route
-# only delays the earliest change, as long as the skew between the blocks
-# stays below the route's own shortest delay.
+# split. The hold budgets stay those of the other ports. For ptp_time_i the
+# earliest change is the core's hold of 5% plus the route's shortest delay,
+# taken as 10% of the period, which is the 15% of the other inputs.
 set send_share  [expr {0.35 * $clk_period}]
 set route_share [expr {0.45 * $clk_period}]
 set time_in [get_ports {ptp_time_i*}]
 set tx_word [get_ports {xgmii_tx_o*}]
 
 set_input_delay -max [expr {$send_share + $route_share}] -clock clk $time_in
-
-# The route also delays the earliest change of ptp_time_i, which the core
-# holds for 5% after its edge. We take the route's shortest delay as 10% of
-# the period, so ptp_time_i changes no earlier than 15% after the edge.
-# Without it the hold padding on these inputs would take more than the 20%
-# left to them on the setup side.
-set route_min [expr {0.10 * $clk_period}]
-set_input_delay -min [expr {$io_min + $route_min}] -clock clk $time_in
 set_output_delay -max [expr {$clk_period - $send_share}] -clock clk $tx_word
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
