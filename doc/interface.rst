@@ -244,7 +244,9 @@ Pin timing
 Every port but ``clk`` is timed against ``clk``. The blocks around the port
 (fabric, PCS, APB master) are given 30% of the period on their side of a pin,
 so an input arrives 30% into the cycle and an output must settle 30% before
-the next edge.
+the next edge. Their registers launch behind clock trees like the port's
+own, so an input must not change earlier than 15% after the edge, while the
+port holds its outputs for 5% after it.
 
 ``ptp_time_i`` and ``xgmii_tx_o`` are different, because they run across the
 chip to and from the time synchronization core. Both ends register these
@@ -263,7 +265,7 @@ about 250 ps of it before the register launches.
      - Load or driver
    * - Other inputs
      - 30% (563 ps) after the edge
-     - 5% (94 ps) after the edge
+     - 15% (281 ps) after the edge
      - Driven by a BUFx2
    * - ``ptp_time_i``
      - 80% (1501 ps) after the edge

@@ -14,13 +14,13 @@ handed to the fabric.
 The second, `omp_tsync`, is the IEEE 802.1AS time synchronization core that
 serves the chip's ports. It is in development and has its own section below.
 
-The port is release 1.0 with later changes to the stream gates and to the
-guard band ahead of the first gate list. The synthesis, layout, gate-level
-and reset figures below were measured on the current RTL, and the
-equivalence check was run on it without a decided answer in its first link.
-The other figures were measured on the RTL of release 1.0 and have not been
-taken again as a whole. The known issues at the end list what the port does
-not do or has not shown.
+The port is release 1.0 with later changes to the stream gates, the guard
+band ahead of the first gate list, the egress queues' line need and
+`Q_MAX_SDU` 0, the gate schedule across small time steps and the receive
+counts of a faulty start word. The test, proof, synthesis, layout,
+equivalence, gate-level and reset figures below were measured on the current
+RTL. The known issues at the end list what the port does not do or has not
+shown.
 
 ```
  fabric ─► frer_gen ─► eq_mgr ══ 32 KB SRAM ══► tx_sel ─► mm_tx ─► xgmii_enc ─► XGMII TX
