@@ -121,11 +121,11 @@ names the target that measured it.
 | Express start under preemptable load | within the reference model's bound | 40 to 100 cycles at 10 Gb/s (bound 101 to 183), 138 to 442 at 2.5 Gb/s (bound 341 to 669), 325 to 1128 at 1 Gb/s (bound 822 to 1641) (`make test`) |
 | Express start on an idle link | 20 cycles from the head of the queue | 7 cycles at 10 Gb/s and 4 at 2.5 and 1 Gb/s (`tx_single_*`, `make test`) |
 | Stream gate and FRER decision | within 12 cycles of the R-tag's last byte | 11 cycles at 10, 2.5 and 1 Gb/s, for express and preemptable frames, with and without a C-tag (`cls_latency_*`, `make test`) |
-| Clock | 533 MHz (1876 ps) in ASAP7 | worst setup slack +61.3 ps at the slow corner with no negative slack, 317,418 cells and 20 RAM macros (synthesis step of `make pnr`) |
-| Layout | every net routed, no router DRC violation, no negative setup or hold slack at both corners | whole port at full size on a 560 um square die at 31% utilization: 0 unrouted nets of 355,087, 0 router violations, setup +202.5 ps (slow) and +830.9 ps (fast), hold +43.0 ps (slow) and +18.3 ps (fast), a minimum and a maximum delay on every port (`make pnr`) |
-| Equivalence | routed netlist proved equal to its RTL | not shown on the current RTL. The first link, the synthesized netlist that layout read against the RTL, ended without an answer (exit 2, which fails) when its 5,400 s budget ran out, peak 3.7 GB, on a machine at a load average between 9 and 51 on 8 cores (`make equiv`). The second link, the routed netlist against that netlist register by register, was proved in 69 s (`make equiv-routed`). Both links passed on the RTL with the stream gate changes (767 s and 9.0 GB, and 39 s). The gate list engine, which holds every changed line, was synthesized alone and proved equal to its RTL in 38 s (`make equiv-unit-omp_gcl_engine`), which leaves out the port's wiring and is not the netlist that was laid out |
-| Gate-level test | the synthesized port passes a top-level test with frames both ways, the gate list, preemption and the classifier | `sys_all_10g` passes on the netlist that was laid out, 80 us simulated in 72 s (`make gls`) |
-| Reset from an unknown state | every control output known from the first cycle after reset | every listed control output known in each of the 2,000 cycles after reset, 36,495 of 77,893 flops still unknown then, 379 of them among the 39,456 flops with a reset (`make reset-x`) |
+| Clock | 533 MHz (1876 ps) in ASAP7 | worst setup slack +44.3 ps at the slow corner with no negative slack, 319,681 cells and 20 RAM macros (synthesis step of `make pnr`) |
+| Layout | every net routed, no router DRC violation, no negative setup or hold slack at both corners | whole port at full size on a 561 um square die at 31% utilization: 0 unrouted nets of 355,530, 0 router violations, setup +11.9 ps (slow, at `xgmii_tx_o`) and +269.0 ps (fast), hold +49.2 ps (slow) and +20.1 ps (fast), a minimum and a maximum delay on every port (`make pnr`) |
+| Equivalence | routed netlist proved equal to its RTL | proved in two links, each with exit 0: the synthesized netlist that layout read against the RTL (349 s, 6.9 GB) and the routed netlist against it, register by register (19 s, 1.5 GB) (`make equiv`) |
+| Gate-level test | the synthesized port passes a top-level test with frames both ways, the gate list, preemption and the classifier | `sys_all_10g` passes on the netlist that was laid out, 80 us simulated in 47 s (`make gls`) |
+| Reset from an unknown state | every control output known from the first cycle after reset | every listed control output known in each of the 2,000 cycles after reset, 36,613 of 78,123 flops still unknown then, 379 of them among the 39,494 flops with a reset (`make reset-x`) |
 | Proofs | the four properties proved, or bounded past their covers | recovery unbounded (k-induction), reassembly, gate and express wait bounded at depths 33, 33 and 38, past their covers' steps 32, 32 and 37; four planted bugs each caught (`make formal`) |
 | Coverage | 90% of lines and branches, every cover point hit | 98.6% of lines and 97.0% of branches of the port's files in `rtl/`, with 131 points whose statement is a `return` left out because Verilator counts none of them, and 135 of 135 cover point bins hit, over 199 top-level tests and the unit seeds under Verilator (`make coverage`). In that run the stream gate's unit testbench did not build under Verilator (an internal fault on an enum constant named through the hierarchy, since avoided in the testbench), so its seeds are not counted. Release 1.0 gave 98.4% and 96.8% with every unit seed and no point left out |
 | CI | within about 180 core-minutes | not met. A `.ci/run` on a fresh clone took 29.2 minutes on 8 cores and 192 core-minutes of user and system time, with the core's two- and eight-port testbenches failing to build under Verilator there (since fixed). Those builds and runs took 103 CPU minutes in a separate run of the coverage script against 19 for the core's Verilator part that did run, so the whole `.ci/run` now comes to about 276 core-minutes, about 2.3 hours on 2 cores. Release 1.0 took 139 |
@@ -164,7 +164,7 @@ names the target that measured it.
   low from time zero, so when it starts low there is no falling edge and the
   asynchronous resets act only at the first rising clock edge. The Verilator
   runs therefore start from zero.
-- After reset from an unknown state, 379 of the 39,456 flops with a reset
+- After reset from an unknown state, 379 of the 39,494 flops with a reset
   take an unknown value again within 2,000 cycles, because they load from
   storage that no reset clears: the gate list scheduler's head index (352)
   and run reach (3), a stream filter's oversize handle (14), the egress open
@@ -183,16 +183,14 @@ names the target that measured it.
   reset synchronizer (`tools/README.rst`). A fault planted in the
   synthesized netlist made that link end without an answer (exit 2, which
   fails) rather than with a counterexample, after 88 minutes.
-- On the current RTL that first link also ended without an answer when its
-  budget ran out, so the netlist that was laid out has not been proved equal
-  to the RTL. A difference cannot be told from a slow search here, because
-  the machine was heavily loaded during the run. It has to be run again on a
-  quiet machine, or with a larger `EQ_WALL_S`. The gate list engine, where
-  every change lies, was proved alone.
 - Mutant M31 (a stream gate instance leaving reset as running) is waived: the
   disable rule clears it at the first clock edge, before anything reads it.
   The other survivors (M04, M06, M10, M12) pass only through a proof record
   of `make mutants-equiv` that matches the current files.
+- The layout meets the clock at the slow corner by +11.9 ps, on the path
+  from the encoder's output register to `xgmii_tx_o`, whose budget leaves
+  the port 35% of the period for the route to the pin and a load of two
+  branches. Small changes elsewhere move that figure.
 - A forward time step that passes several entries puts them on
   `tx_gate_state_o` one a cycle, so only the first meets the 2-cycle target
   and the *k*-th comes in cycle *k* + 1 after the step. Entries that the
