@@ -926,8 +926,15 @@ four threads. The RAM macros stand in columns along the bottom and top
 edges of the core, and the pins are on the left and right edges. The first
 two runs below were made on the RTL before the receive-side and timing
 changes of release 1.0, the third on its final RTL, the fourth after the
-stream gate changes and the fifth on the current RTL, with the guard band
-ahead of the first gate list.
+stream gate changes and the fifth with the guard band ahead of the first gate
+list. The last three are on the current RTL, with the time bus given its
+share of the cycle. In the sixth the router padded ``ptp_time_i`` for hold
+against an earliest change of 5% past its 20% setup share, and in the
+seventh it did the same to ``fab_rx_rsp_i`` on its way to the ingress
+buffer's output register. The eighth takes every input's earliest change at
+15%, because the neighbours launch behind clock trees like the port's own
+(376 ps at the slow corner), and its netlists are the ones that the sign-off
+checks.
 
 .. list-table::
    :header-rows: 1
@@ -976,3 +983,32 @@ ahead of the first gate list.
      - +43.0 ps
      - +830.9 ps
      - +18.3 ps
+   * - Sixth, the current RTL, inputs held for 5%
+     - 0
+     - 0
+     - -93.0 ps
+     - +48.5 ps
+     - +219.5 ps
+     - +19.9 ps
+   * - Seventh, ``ptp_time_i`` held for 15%
+     - 0
+     - 0
+     - -29.3 ps
+     - +48.7 ps
+     - +292.7 ps
+     - +20.4 ps
+   * - Eighth, every input held for 15% (14 min on four threads)
+     - 0
+     - 0
+     - +11.9 ps
+     - +49.2 ps
+     - +269.0 ps
+     - +20.1 ps
+
+On the netlists of the eighth run, ``make equiv`` proved both links (349 s
+and 6.9 GB for the synthesized netlist against the RTL, 19 s and 1.5 GB for
+the routed netlist against it), ``make gls`` passed ``sys_all_10g`` in 47 s
+and ``make reset-x`` found every listed output known in each of the 2,000
+cycles, with 379 of the 39,494 flops with a reset still unknown, the same
+groups as before. The worst setup path of the eighth run at the slow corner
+runs from the encoder's output register to ``xgmii_tx_o``.
