@@ -997,7 +997,7 @@ checks.
      - +48.7 ps
      - +292.7 ps
      - +20.4 ps
-   * - Eighth, every input held for 15% (14 min on four threads)
+   * - Eighth, every input held for 15% (13 min on four threads with synthesis)
      - 0
      - 0
      - +11.9 ps
