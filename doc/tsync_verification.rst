@@ -1046,9 +1046,8 @@ whose cause ``dv/coverage/known_verilator.tsv`` gives (the test, not the
 design). Points whose statement is a ``return`` are left out of both blocks'
 figures, because Verilator 5.052 counts no hit on them however often they
 run (a function with ``if (s) return a;`` reads 0 hits on that arm). The
-figures below were tallied by the script's own report over the core's runs
-of a tests-only run of the coverage script on the RTL before the core reset
-was taken in on the clock.
+figures below are those of ``make coverage`` in a ``.ci/run`` on a fresh
+clone of the current RTL.
 
 .. list-table::
    :header-rows: 1
@@ -1058,10 +1057,10 @@ was taken in on the clock.
      - Measured
    * - Lines of ``rtl/tsync/``
      - 90%
-     - 98.4% (2,307 of 2,345)
+     - 98.4% (2,312 of 2,350)
    * - Branches of ``rtl/tsync/``
      - 90%
-     - 97.5% (1,006 of 1,032)
+     - 97.5% (1,008 of 1,034)
    * - Points left out at a ``return``
      -
      - 478
@@ -1074,11 +1073,10 @@ Verilator reads an unsized decimal literal over 32 bits as a signed number
 of just that width, so ``5_000_000_000`` becomes negative. Spans in
 femtoseconds past 32 bits are therefore written sized (``64'sd5_000_000_000``).
 
-The core's builds and runs under Verilator took 103 CPU minutes in that
-run, on a loaded machine. A run takes two to four times as long as under
-the simulator, and most of that time goes to the design and its sampled
-assertion values. With the port's part that puts CI over its budget, as the
-README says.
+A run takes two to four times as long as under the simulator, and most of
+that time goes to the design and its sampled assertion values. The coverage
+step took 2,458 s of the 46.1-minute ``.ci/run``, whose 304 core-minutes put
+CI over its budget, as the README says.
 
 Not yet measured
 ----------------

@@ -127,8 +127,8 @@ names the target that measured it.
 | Gate-level test | the synthesized port passes a top-level test with frames both ways, the gate list, preemption and the classifier | `sys_all_10g` passes on the netlist that was laid out, 80 us simulated in 47 s (`make gls`) |
 | Reset from an unknown state | every control output known from the first cycle after reset | every listed control output known in each of the 2,000 cycles after reset, 36,613 of 78,123 flops still unknown then, 379 of them among the 39,494 flops with a reset (`make reset-x`) |
 | Proofs | the four properties proved, or bounded past their covers | recovery unbounded (k-induction), reassembly, gate and express wait bounded at depths 33, 33 and 38, past their covers' steps 32, 32 and 37; four planted bugs each caught (`make formal`) |
-| Coverage | 90% of lines and branches, every cover point hit | 98.6% of lines and 97.0% of branches of the port's files in `rtl/`, with 131 points whose statement is a `return` left out because Verilator counts none of them, and 135 of 135 cover point bins hit, over 199 top-level tests and the unit seeds under Verilator (`make coverage`). In that run the stream gate's unit testbench did not build under Verilator (an internal fault on an enum constant named through the hierarchy, since avoided in the testbench), so its seeds are not counted. Release 1.0 gave 98.4% and 96.8% with every unit seed and no point left out |
-| CI | within about 180 core-minutes | not met. A `.ci/run` on a fresh clone took 29.2 minutes on 8 cores and 192 core-minutes of user and system time, with the core's two- and eight-port testbenches failing to build under Verilator there (since fixed). Those builds and runs took 103 CPU minutes in a separate run of the coverage script against 19 for the core's Verilator part that did run, so the whole `.ci/run` now comes to about 276 core-minutes, about 2.3 hours on 2 cores. Release 1.0 took 139 |
+| Coverage | 90% of lines and branches, every cover point hit | 98.7% of lines (5,265 of 5,334) and 97.5% of branches (2,110 of 2,163) of the port's files in `rtl/`, with 143 points whose statement is a `return` left out because Verilator counts none of them, and 135 of 135 cover point bins hit, over every top-level test and unit seed of the port under Verilator (`make coverage` in `.ci/run`) |
+| CI | within about 180 core-minutes | not met. A `.ci/run` on a fresh clone took 46.1 minutes on 8 cores and 304 core-minutes of user and system time, most of it the Verilator runs of `make coverage` (2,458 s of that run's wall time). On a machine with 2 cores that is about 2.5 hours, past the 120-minute limit. Release 1.0 took 139 |
 
 ## Known issues
 
@@ -297,7 +297,7 @@ gives every test's figure.
 | Gate-level test | the synthesized core passes a top-level test | `sync_lock_offsets_below` passes with netlist cores: peer delay, Sync and Follow_Up, and the end station's servo locking from 1 ns below its step threshold in 8 intervals (`make gls-tsync`, 438 s) |
 | Reset from an unknown state | every control output known from the first cycle after reset | every listed control output known in each of the 17,268 cycles after reset, 29,004 of 45,760 flops still unknown then, 64 of them among the 16,496 flops with a reset (`make reset-x-tsync`) |
 | Proofs | ordering, nothing lost or duplicated, progress within a bound | job queue, clock unit and frame builder proved unbounded (k-induction at depths 6, 5 and 10); the arithmetic unit's answer times bounded at 45 cycles past its covers' step 40, the clock through a reset on `rst_n` alone bounded at 24 past its covers' step 13, and a reset on `rst_n` falling between clock edges bounded at 32 half-cycle steps past its covers' step 29 (`tsync/reset_edge.sby`); six planted bugs each caught (`make formal`) |
-| Coverage | 90% of lines and branches | 98.4% of lines (2,307 of 2,345) and 97.5% of branches (1,006 of 1,032) of `rtl/tsync/`, tallied from the core's own runs with 478 points whose statement is a `return` left out; every core test, two-port test and unit seed of the core passes under Verilator but `ts_reset_core_sync` (below). Measured by the coverage script's tests-only run of the core's runs after the last changes, not by a whole `make coverage` |
+| Coverage | 90% of lines and branches | 98.4% of lines (2,312 of 2,350) and 97.5% of branches (1,008 of 1,034) of `rtl/tsync/`, tallied from the core's own runs with 478 points whose statement is a `return` left out; every core test, two-port test and unit seed of the core passes under Verilator but `ts_reset_core_sync` (below). A figure below 90% fails `make coverage` (`make coverage` in `.ci/run`) |
 
 ### Known issues of the core
 
@@ -334,12 +334,11 @@ gives every test's figure.
   stay unknown: each transmit tap's copy of the Pdelay_Resp sequenceId,
   which it copies from the responder's unreset field and reads only while
   the slot's valid bit is set (`make reset-x-tsync`).
-- CI is over its budget of about 180 core-minutes, at about 276, most of
-  it the core's suite under Verilator (about 103 CPU minutes, a run taking
-  2.3 times as long as under the simulator). On a machine with 2 cores it
-  would pass the 120-minute limit. Three loaded chains have been moved out
-  of CI; the next steps are shorter chain tests and cheaper Verilator
-  builds of the core's testbench.
+- CI is over its budget of about 180 core-minutes, at 304 measured in a
+  `.ci/run` on 8 cores, most of it the core's suite under Verilator. On a
+  machine with 2 cores it would pass the 120-minute limit. Three loaded
+  chains have been moved out of CI; the next steps are shorter chain tests
+  and cheaper Verilator builds of the core's testbench.
 - No test drives a counter to its stop at 0xFFFFFFFF.
 - `ts_reset_core_sync` fails under Verilator alone and is listed in
   `dv/coverage/known_verilator.tsv`. The test expects every counter of the
