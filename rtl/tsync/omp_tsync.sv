@@ -50,11 +50,11 @@ module omp_tsync
 
   assign rst_both_n = rst_n || time_rst_n;
 
-  omp_ts_rst_sync u_rst_sync_core (
-      .clk_i   (clk),
-      .clear_ni(rst_both_n),
-      .rst_ni  (rst_n),
-      .rst_no  (rst_core_n)
+  omp_sync u_rst_sync_core (
+      .clk_i (clk),
+      .rst_ni(rst_both_n),
+      .d_i   (rst_n),
+      .q_o   (rst_core_n)
   );
 
   omp_rst_sync u_rst_sync_time (
