@@ -31,47 +31,20 @@ module omp_ts_reset_formal
   assign rst_n      = !init_q && !rst_i;
   assign time_rst_n = !init_q && !time_rst_i;
 
-  // Host: CTRL, LOCAL_INC_FRAC, LOCAL_INC_NS, TRIM, SET_NS and TIME_CMD
-  function automatic logic [15:0] register_address(input logic [2:0] register);
-    case (register)
-      3'd0:    return 16'h0008;
-      3'd1:    return 16'h0040;
-      3'd2:    return 16'h0044;
-      3'd3:    return 16'h0058;
-      3'd4:    return 16'h0090;
-      default: return 16'h0098;
-    endcase
-  endfunction
-
+  // Host
   omp_apb_req_t apb_req;
   omp_apb_rsp_t apb_rsp;
-  logic         setup_q;
-  logic         access_q;
 
-  always_ff @(posedge clk_i) begin
-    if (init_q) begin
-      setup_q       <= 1'b0;
-      access_q      <= 1'b0;
-      apb_req.pwrite <= 1'b0;
-      apb_req.paddr  <= '0;
-      apb_req.pwdata <= '0;
-    end else if (setup_q) begin
-      setup_q  <= 1'b0;
-      access_q <= 1'b1;
-    end else if (access_q) begin
-      access_q <= !apb_rsp.pready;
-    end else if (access_i) begin
-      setup_q        <= 1'b1;
-      apb_req.pwrite <= write_i;
-      apb_req.paddr  <= register_address(register_i);
-      apb_req.pwdata <= wdata_i;
-    end
-  end
-
-  assign apb_req.psel    = setup_q || access_q;
-  assign apb_req.penable = access_q;
-  assign apb_req.pstrb   = 4'hF;
-  assign apb_req.pprot   = '0;
+  omp_ts_host_formal u_host (
+      .clk_i     (clk_i),
+      .init_i    (init_q),
+      .access_i  (access_i),
+      .write_i   (write_i),
+      .register_i(register_i),
+      .wdata_i   (wdata_i),
+      .apb_req_o (apb_req),
+      .apb_rsp_i (apb_rsp)
+  );
 
   // One port with an idle link and a fabric that always takes words
   omp_time_t       ptp_time;
