@@ -984,11 +984,11 @@ while it is high). The flops that are still unknown at the end are listed.
      - Peak memory
    * - ``make equiv-tsync``, first link
      - Equivalent, exit 0
-     - 96 s
-     - 5.2 GB
+     - 85 s
+     - 5.1 GB
    * - ``make equiv-tsync``, second link
      - Equivalent, exit 0
-     - 13 s
+     - 12 s
      - 0.9 GB
    * - ``make gls-tsync``
      - ``sync_lock_offsets_below`` passed

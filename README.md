@@ -293,7 +293,7 @@ gives every test's figure.
 | With two real ports | time error and gate changes on the synchronized time | 0.013 ns time error, gate changes at most 1.88 ns late against the grandmaster (`ts_ports_*`) |
 | Clock | 533 MHz (1876 ps) in ASAP7 | +89.3 ps worst setup slack, 175,684 cells and 45,760 flops at four ports (synthesis step of `make pnr-tsync`); +27.8 ps, 316,795 cells and 81,837 flops at eight ports (`make synth-tsync-eight`) |
 | Layout | every net routed, no router DRC violation, no negative setup or hold slack at both corners | whole core at four ports on a 251.5 um square die at 48.6% utilization: 0 unrouted nets of 201,038, 0 router violations, setup +115.4 ps (slow) and +318.9 ps (fast), hold +54.2 ps (slow) and +16.6 ps (fast) (`make pnr-tsync`) |
-| Equivalence | routed netlist proved equal to its RTL | proved in two links, each with exit 0: the synthesized netlist that layout read against the RTL (96 s, 5.2 GB, with the control rule off, see the known issues) and the routed netlist against it, register by register (13 s) (`make equiv-tsync`) |
+| Equivalence | routed netlist proved equal to its RTL | proved in two links, each with exit 0: the synthesized netlist that layout read against the RTL (85 s, 5.1 GB, with the control rule off, see the known issues) and the routed netlist against it, register by register (12 s) (`make equiv-tsync`) |
 | Gate-level test | the synthesized core passes a top-level test | `sync_lock_offsets_below` passes with netlist cores: peer delay, Sync and Follow_Up, and the end station's servo locking from 1 ns below its step threshold in 8 intervals (`make gls-tsync`, 438 s) |
 | Reset from an unknown state | every control output known from the first cycle after reset | every listed control output known in each of the 17,268 cycles after reset, 29,004 of 45,760 flops still unknown then, 64 of them among the 16,496 flops with a reset (`make reset-x-tsync`) |
 | Proofs | ordering, nothing lost or duplicated, progress within a bound | job queue, clock unit and frame builder proved unbounded (k-induction at depths 6, 5 and 10); the arithmetic unit's answer times bounded at 45 cycles past its covers' step 40, the clock through a reset on `rst_n` alone bounded at 24 past its covers' step 13, and a reset on `rst_n` falling between clock edges bounded at 32 half-cycle steps past its covers' step 29 (`tsync/reset_edge.sby`); six planted bugs each caught (`make formal`) |
