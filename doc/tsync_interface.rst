@@ -153,13 +153,15 @@ master and the interrupt controller are given 30% of the period on their side
 of a pin, as the port assumes of them, so an input arrives 30% into the cycle
 and an output must settle 30% before the next edge.
 
-``ptp_time_o`` and ``xgmii_tx_i`` are different, because they run across the
-chip to and from the ports. Both ends register these buses next to the pin,
-and the period is split as in the port: the sending block has 35% from its
-clock edge to its pin, the route and the clock skew between the two blocks
-have 45%, and the receiving block has 20% from its pin to its registers.
-The sender gets the larger share because its own clock tree takes about
-250 ps of it before the register launches.
+``ptp_time_o`` and the tap inputs (``xgmii_tx_i``, ``tx_ce_i``,
+``tx_phase_i``, ``xgmii_rx_i``, ``rx_ce_i`` and ``rx_phase_i``) are different,
+because they run across the chip to and from the ports and their PCS. The
+period is split as in the port: the sending block has 35% from its clock
+edge to its pin, the route and the clock skew between the two blocks have
+45%, and the receiving block has 20% from its pin to its registers. The
+sender gets the larger share because its own clock tree takes about 250 ps
+of it before the register launches. A PCS that drives the tap inputs must
+therefore launch them from registers within 35% of the period.
 
 .. list-table::
    :header-rows: 1
@@ -172,7 +174,7 @@ The sender gets the larger share because its own clock tree takes about
      - 30% (563 ps) after the edge
      - 5% (94 ps) after the edge
      - Driven by a BUFx2
-   * - ``xgmii_tx_i``
+   * - Tap inputs
      - 80% (1501 ps) after the edge
      - 5% (94 ps) after the edge
      - Driven by a BUFx2

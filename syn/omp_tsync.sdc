@@ -18,10 +18,11 @@ set_input_delay -min $io_min -clock clk $data_inputs
 set_output_delay -max $io_max -clock clk [all_outputs]
 set_output_delay -min [expr {-$io_min}] -clock clk [all_outputs]
 
-# Time bus and transmit taps
-# ptp_time_o drives ptp_time_i of every port, and xgmii_tx_i taps the word
-# that each port drives to its PCS. Both buses cross the chip and are
-# registered next to the pin at each end, so we split the period three ways:
+# Time bus and the taps
+# ptp_time_o drives ptp_time_i of every port. xgmii_tx_i taps the word that
+# each port drives to its PCS, and the receive word, the clock enables and the
+# phases come from each port's PCS, which sits next to its port. All of them
+# cross the chip, so we split the period three ways:
 # 35% for the sending block from its clock edge to its pin, 45% for the route
 # and the clock skew between the blocks, and 20% for the receiving block from
 # its pin to its registers. The sender needs the larger share because its own
@@ -33,10 +34,10 @@ set_output_delay -min [expr {-$io_min}] -clock clk [all_outputs]
 set send_share  [expr {0.35 * $clk_period}]
 set route_share [expr {0.45 * $clk_period}]
 set time_out [get_ports {ptp_time_o*}]
-set tx_word [get_ports {xgmii_tx_i*}]
+set tap_inputs [get_ports {xgmii_tx_i* tx_ce_i* tx_phase_i* xgmii_rx_i* rx_ce_i* rx_phase_i*}]
 
 set_output_delay -max [expr {$clk_period - $send_share}] -clock clk $time_out
-set_input_delay -max [expr {$send_share + $route_share}] -clock clk $tx_word
+set_input_delay -max [expr {$send_share + $route_share}] -clock clk $tap_inputs
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
