@@ -327,6 +327,9 @@ Access
 * A register access completes with exactly two wait states. A write takes
   effect, and a read samples, in the first cycle of the access phase. PADDR[1:0]
   are ignored.
+* ``SEQ_GEN`` is the exception. Its access completes with three wait states,
+  and a write takes effect, and a read samples, in the second cycle of the
+  access phase.
 * An access to a list bank window waits (PREADY low) while the gate list
   engine holds the list RAM for its own reads or for the copy-back after a
   config change, and then completes. A write to the admin bank that the

@@ -1389,11 +1389,14 @@ number.
 Only frames of at least 17 bytes get a tag, because a C-tag is seen only
 after the length metadata has gone out with the first word. The tag costs
 the fabric one stall cycle, and one more when the frame's last word holds
-three or four bytes. A frame takes its number when the fabric word that holds
-the first byte after the tag is taken (bytes 12 to 15, or 16 to 19 behind a
-C-tag), and a ``SEQ_GEN`` write that lands in the same cycle leaves
-the function at 0 while the frame keeps the old number. Frames without
-``seq_gen_valid`` pass with one cycle of latency and no stall.
+three or four bytes. A frame takes its number in the cycle in which the
+fabric word that holds the first byte after the tag is taken (bytes 12 to 15,
+or 16 to 19 behind a C-tag). A ``SEQ_GEN`` write that takes effect in that
+cycle leaves the function at 0 while the frame keeps the old number. For
+example, with bytes 12 to 15 of an untagged frame taken in cycle *T*, a write
+whose first access cycle is *T* − 1 leaves the frame its old number, and one
+in *T* − 2 gives it 0. Frames without ``seq_gen_valid`` pass with one cycle
+of latency and no stall.
 
 Frame ends and verdicts
 ~~~~~~~~~~~~~~~~~~~~~~~
