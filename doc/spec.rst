@@ -765,7 +765,9 @@ mCRCs left out.
 Every mPacket that carries frame data must be at least 64 bytes long with its
 CRC, so a fragment or frame of fewer than 60 data bytes is short. A frame is
 oversize when its data with the FCS grows past ``CFG.max_frame_bytes`` (1528
-bytes, or 1524 data bytes, by default). It is discarded as soon as it does.
+bytes, or 1524 data bytes, by default). It is discarded when the word after
+the one that holds its first byte past this limit arrives, or at its ``/T/``
+if that comes first.
 
 A bad CRC cannot always be put down to the right field. An express frame, and
 an mPacket whose length with the CRC is not a multiple of four, can only have
@@ -810,8 +812,14 @@ Counters
 ^^^^^^^^
 
 Each event is a one-cycle pulse in ``evt_o``. A discarded frame or refused
-mPacket counts once, for the first fault found. At the end of an mPacket a
-short length goes before oversize, and oversize before the CRC.
+mPacket counts once, for the first fault found. Faults are found word by
+word. A word whose first control character is not ``/T/`` counts as a code
+error whatever its other lanes hold, because its data bytes are dropped. A
+code error therefore wins over oversize both in the word that holds the first
+byte past the limit and in the word after it. For example, an express frame
+with that byte in lane 0 and ``/E/`` in lane 1 of the same word counts as a
+code error. At the end of an mPacket a short length goes before oversize, and
+oversize before the CRC.
 
 .. list-table::
    :header-rows: 1
