@@ -765,7 +765,9 @@ mCRCs left out.
 Every mPacket that carries frame data must be at least 64 bytes long with its
 CRC, so a fragment or frame of fewer than 60 data bytes is short. A frame is
 oversize when its data with the FCS grows past ``CFG.max_frame_bytes`` (1528
-bytes, or 1524 data bytes, by default). It is discarded as soon as it does.
+bytes, or 1524 data bytes, by default). It is discarded when the word after
+the one that holds its first byte past this limit arrives, or at its ``/T/``
+if that comes first.
 
 A bad CRC cannot always be put down to the right field. An express frame, and
 an mPacket whose length with the CRC is not a multiple of four, can only have
@@ -810,8 +812,14 @@ Counters
 ^^^^^^^^
 
 Each event is a one-cycle pulse in ``evt_o``. A discarded frame or refused
-mPacket counts once, for the first fault found. At the end of an mPacket a
-short length goes before oversize, and oversize before the CRC.
+mPacket counts once, for the first fault found. Faults are found word by
+word. A word whose first control character is not ``/T/`` counts as a code
+error whatever its other lanes hold, because its data bytes are dropped. A
+code error therefore wins over oversize both in the word that holds the first
+byte past the limit and in the word after it. For example, an express frame
+with that byte in lane 0 and ``/E/`` in lane 1 of the same word counts as a
+code error. At the end of an mPacket a short length goes before oversize, and
+oversize before the CRC.
 
 .. list-table::
    :header-rows: 1
@@ -1389,11 +1397,14 @@ number.
 Only frames of at least 17 bytes get a tag, because a C-tag is seen only
 after the length metadata has gone out with the first word. The tag costs
 the fabric one stall cycle, and one more when the frame's last word holds
-three or four bytes. A frame takes its number when the fabric word that holds
-the first byte after the tag is taken (bytes 12 to 15, or 16 to 19 behind a
-C-tag), and a ``SEQ_GEN`` write that lands in the same cycle leaves
-the function at 0 while the frame keeps the old number. Frames without
-``seq_gen_valid`` pass with one cycle of latency and no stall.
+three or four bytes. A frame takes its number in the cycle in which the
+fabric word that holds the first byte after the tag is taken (bytes 12 to 15,
+or 16 to 19 behind a C-tag). A ``SEQ_GEN`` write that takes effect in that
+cycle leaves the function at 0 while the frame keeps the old number. For
+example, with bytes 12 to 15 of an untagged frame taken in cycle *T*, a write
+whose first access cycle is *T* − 1 leaves the frame its old number, and one
+in *T* − 2 gives it 0. Frames without ``seq_gen_valid`` pass with one cycle
+of latency and no stall.
 
 Frame ends and verdicts
 ~~~~~~~~~~~~~~~~~~~~~~~
