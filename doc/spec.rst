@@ -156,8 +156,11 @@ access cycle or later. After a write that clears it, a frame whose first
 word was taken in the cycle before the first access cycle is still admitted
 and then counts as ``DROP_ROOM``, like every later frame.
 
-The two read channels share one line read every other cycle. The channel
-holding fewer prefetched lines goes first, the express channel on a tie. A
+The two read channels share one line read every other cycle, and the express
+channel goes first whenever it wants a line. The preemptable MAC drains its
+channel into its lookahead as fast as words come, so fill levels say nothing
+about need. An express frame that waits for a preemptable piece takes only
+two line reads from it, which the lookahead covers. A
 cut-through frame's reader stays one whole line behind its writer.
 
 Selection
