@@ -1,15 +1,13 @@
 // Event queue and apply stage of the gate list scheduler
 //
-// Events wait in a register file and the next four are prefetched into
-// flops. Each prefetched event is compared with the PTP time plus egress
-// latency plus lookahead, seconds and nanoseconds in one stage and joined in
-// the next, and the head is applied when it has been reached. One event is
-// applied a cycle, in queue order, so a burst of due events is stretched
-// rather than merged. After a forward time step the lookahead no longer
-// covers the apply path, so during a catch-up an event already due on the
-// wire goes to the view and the wire at once and is applied the cycle after.
-// A cut drops every event from a queue position on, prefetched ones included,
-// but never the head being applied.
+// Events wait in a register file and the next eight are prefetched into
+// flops, each with its wire time. The head is applied when PTP time plus
+// egress latency plus the lookahead reaches it, and its state goes through
+// the view and lead stages to the wire, where it waits while PTP time is
+// short of its wire time, so a backward step holds it and the states behind
+// it. A prefetched entry that is already due on the wire, whose successor is
+// not, goes to the view and the wire at once, and the entries before it are
+// applied one a cycle without being shown.
 module omp_gcl_sched_queue
   import omp_pkg::*;
 #(
@@ -63,11 +61,18 @@ module omp_gcl_sched_queue
 
   localparam int unsigned Depth = CFG.event_queue_depth;
   localparam int unsigned AddrWidth = $clog2(Depth);
-  localparam int unsigned NumSlots = 4;
+  localparam int unsigned NumSlots = 8;
   localparam int unsigned SlotCountWidth = $clog2(NumSlots + 1);
+  localparam int unsigned LeadDepth = 2;
 
-  // The short path looks at the head and the event behind it
-  localparam int unsigned ShortSlots = 2;
+  // A state that leaves for the wire in a cycle shows on tx_gate_state_o the
+  // cycle after, when the port's time is InputStages + 1 cycles on from ours.
+  // We take the whole ns those cycles always cover as the margin.
+  localparam int unsigned MarginNs = ((InputStages + 1) * CFG.clock_period_ps) / 1000;
+
+  // Wait after a restart for the successor of the entry in force
+  localparam int unsigned RestartWaitCycles = 8;
+  localparam int unsigned RestartWaitWidth = $clog2(RestartWaitCycles + 1);
 
   typedef logic [AddrWidth:0] queue_ptr_t;
 
@@ -117,37 +122,37 @@ module omp_gcl_sched_queue
   assign limit_sec_o   = limit.sec[SecWidth-1:0];
   assign limit_ns_o    = limit.ns[NsWidth-1:0];
 
-  // Wire time of an event: its time less the egress latency. The first two
-  // slots keep theirs, worked out as an event enters a slot or moves up.
+  // Wire time of an event less the margin, worked out as it enters a slot
   typedef struct packed {
     logic [SecWidth-1:0] sec;
     logic [NsWidth-1:0]  ns;
   } stamp_t;
 
-  logic [10:0] latency_q;
-  logic [NsWidth:0] billion_less_latency_q;
+  logic [11:0] offset_q;
+  logic [NsWidth:0] billion_less_offset_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      latency_q <= '0;
-      billion_less_latency_q <= (NsWidth + 1)'(NsPerSecond);
+      offset_q <= 12'(MarginNs);
+      billion_less_offset_q <= (NsWidth + 1)'(NsPerSecond - MarginNs);
     end else begin
-      latency_q <= egress_latency_i;
-      billion_less_latency_q <= (NsWidth + 1)'(NsPerSecond) - (NsWidth + 1)'(egress_latency_i);
+      offset_q <= 12'(egress_latency_i) + 12'(MarginNs);
+      billion_less_offset_q <= (NsWidth + 1)'(NsPerSecond) - (NsWidth + 1)'(egress_latency_i) -
+          (NsWidth + 1)'(MarginNs);
     end
   end
 
   function automatic stamp_t wire_time(logic [SecWidth-1:0] sec, logic [NsWidth-1:0] ns);
     logic [NsWidth:0] early;
-    early = {1'b0, ns} - (NsWidth + 1)'(latency_q);
+    early = {1'b0, ns} - (NsWidth + 1)'(offset_q);
     if (early[NsWidth]) begin
-      return '{sec: sec - 1'b1, ns: NsWidth'({1'b0, ns} + billion_less_latency_q)};
+      return '{sec: sec - 1'b1, ns: NsWidth'({1'b0, ns} + billion_less_offset_q)};
     end
     return '{sec: sec, ns: early[NsWidth-1:0]};
   endfunction
 
-  // An event is due on the wire once the PTP time has reached its wire time
-  function automatic logic on_wire(stamp_t at, omp_time_t now);
+  // A state may leave for the wire once the PTP time has reached its stamp
+  function automatic logic ripe(stamp_t at, omp_time_t now);
     logic [SecWidth-1:0] sec_delta;
     sec_delta = at.sec - now.sec[SecWidth-1:0];
     return sec_delta[SecWidth-1] || (sec_delta == '0 && at.ns <= now.ns[NsWidth-1:0]);
@@ -195,13 +200,16 @@ module omp_gcl_sched_queue
   reach_t                          reach_q              [NumSlots];
   reach_t                          reach_d              [NumSlots];
   reach_t                          reach_now            [NumSlots];
-  stamp_t                          wire_at_q            [ShortSlots];
-  stamp_t                          wire_at_d            [ShortSlots];
-  logic                            short_q;
+  stamp_t                          slot_at_q            [NumSlots];
+  stamp_t                          slot_at_d            [NumSlots];
+  logic       [      NumSlots-1:0] skip_q;
+  logic       [      NumSlots-1:0] skip_now;
+  logic       [      NumSlots-1:0] skip_d;
   logic       [SlotCountWidth-1:0] slot_count_q;
   logic       [SlotCountWidth-1:0] slot_count_after_pop;
   logic                            due;
   logic                            pop;
+  logic                            pop_room;
   queue_ptr_t                      head_pos_q;
   queue_ptr_t                      cut_keep;
   queue_ptr_t                      cut_ahead;
@@ -214,8 +222,8 @@ module omp_gcl_sched_queue
   assign cut_ahead = cut_pos_i - head_pos_q;
   assign read_ahead = rd_ptr_q - head_pos_q;
 
-  // Reads are issued on the registered slot count, so four slots keep one
-  // event a cycle flowing with the two-cycle read turnaround.
+  // Reads are issued on the registered slot count, which keeps one event a
+  // cycle flowing with the two-cycle read turnaround.
   assign rd_issue = (used != '0) && !flush_i && !cut_search_i &&
       ((SlotCountWidth + 1)'(slot_count_q) + (SlotCountWidth + 1)'(rd_pending_q) <
        (SlotCountWidth + 1)'(NumSlots));
@@ -231,9 +239,51 @@ module omp_gcl_sched_queue
     end
   end
 
+  // Late entries, during a catch-up and after a restart. Times are in queue
+  // order, so the ripe slots are a prefix and the last of them is the state
+  // in force. The slots before it are superseded and are applied without
+  // being shown. The last one is shown at once, unless its successor may
+  // still be ripe and is not read yet.
+  logic [NumSlots-1:0] slot_ripe;
+  logic [NumSlots-1:0] show_slot;
+  logic                more_queued;
+  logic [RestartWaitWidth-1:0] restart_wait_q;
+  logic                restarted_q;
+  logic                late_mode;
+  logic                direct;
+  logic                view_load;
+
+  assign late_mode = catch_up_i || restarted_q;
+  assign more_queued = rd_pending_q || used != '0 || restart_wait_q != '0;
+
+  always_comb begin
+    for (int unsigned j = 0; j < NumSlots; j++) begin
+      slot_ripe[j] = late_mode && slot_valid_q[j] && ripe(slot_at_q[j], ptp_time_i);
+    end
+    for (int unsigned j = 0; j < NumSlots; j++) begin
+      logic next_ripe;
+      logic next_known;
+      next_ripe = (j + 1 < NumSlots) ? slot_ripe[(j+1)%NumSlots] : 1'b0;
+      next_known = (j + 1 < NumSlots) ? slot_valid_q[(j+1)%NumSlots] : 1'b0;
+      skip_now[j] = next_ripe;
+      show_slot[j] = slot_ripe[j] && !next_ripe && !skip_q[j] && (next_known || !more_queued);
+    end
+  end
+
+  assign direct = |show_slot && !flush_i && !cut_i;
+
+  // A state that goes to the view must find room ahead of it, which is judged
+  // on registered state alone to keep the time compares off the pop.
+  logic [1:0] lead_count_q;
+  logic       view_pending_q;
+  logic       restart_holds;
+
+  assign restart_holds = restart_wait_q != '0 && !slot_valid_q[1];
+  assign pop_room = !(lead_count_q == 2'd2 && view_pending_q) && !restart_holds;
+
   assign due = reach_q[0].known &&
       (reach_q[0].sec_before || (reach_q[0].sec_same && reach_q[0].ns_reached));
-  assign pop = slot_valid_q[0] && (due || short_q) && !flush_i;
+  assign pop = slot_valid_q[0] && !flush_i && (skip_q[0] || (due && pop_room));
   assign slot_count_after_pop = slot_count_q - SlotCountWidth'(pop);
 
   always_comb begin
@@ -244,13 +294,14 @@ module omp_gcl_sched_queue
   end
 
   always_comb begin
+    logic [NumSlots-1:0] skip_mark;
+    skip_mark = skip_q | skip_now | (direct ? show_slot : '0);
     for (int unsigned j = 0; j < NumSlots; j++) begin
       slot_d[j] = slot_q[j];
       slot_valid_d[j] = slot_valid_q[j];
       reach_d[j] = reach_now[j];
-    end
-    for (int unsigned j = 0; j < ShortSlots; j++) begin
-      wire_at_d[j] = wire_time(slot_q[j].sec, slot_q[j].ns);
+      slot_at_d[j] = slot_at_q[j];
+      skip_d[j] = skip_mark[j];
     end
 
     if (pop) begin
@@ -258,12 +309,12 @@ module omp_gcl_sched_queue
         slot_d[j] = slot_q[j+1];
         slot_valid_d[j] = slot_valid_q[j+1];
         reach_d[j] = reach_now[j+1];
-      end
-      for (int unsigned j = 0; j < ShortSlots; j++) begin
-        wire_at_d[j] = wire_time(slot_q[j+1].sec, slot_q[j+1].ns);
+        slot_at_d[j] = slot_at_q[j+1];
+        skip_d[j] = skip_mark[j+1];
       end
       slot_valid_d[NumSlots-1] = 1'b0;
       reach_d[NumSlots-1] = '0;
+      skip_d[NumSlots-1] = 1'b0;
     end
 
     // A fresh event has no compare yet, so it waits one cycle at the head
@@ -273,9 +324,8 @@ module omp_gcl_sched_queue
           slot_d[j] = rd_entry;
           slot_valid_d[j] = 1'b1;
           reach_d[j] = '0;
-          if (j < ShortSlots) begin
-            wire_at_d[j] = wire_time(rd_entry.sec, rd_entry.ns);
-          end
+          slot_at_d[j] = wire_time(rd_entry.sec, rd_entry.ns);
+          skip_d[j] = 1'b0;
         end
       end
     end
@@ -285,6 +335,7 @@ module omp_gcl_sched_queue
       for (int unsigned j = 0; j < NumSlots; j++) begin
         if (queue_ptr_t'(j) >= cut_keep) begin
           slot_valid_d[j] = 1'b0;
+          skip_d[j] = 1'b0;
         end
       end
     end
@@ -297,6 +348,7 @@ module omp_gcl_sched_queue
       rd_pending_q <= 1'b0;
       slot_valid_q <= '0;
       slot_count_q <= '0;
+      skip_q       <= '0;
       for (int unsigned j = 0; j < NumSlots; j++) begin
         reach_q[j] <= '0;
       end
@@ -305,6 +357,7 @@ module omp_gcl_sched_queue
       rd_pending_q <= 1'b0;
       slot_valid_q <= '0;
       slot_count_q <= '0;
+      skip_q       <= '0;
       for (int unsigned j = 0; j < NumSlots; j++) begin
         reach_q[j] <= '0;
       end
@@ -323,6 +376,7 @@ module omp_gcl_sched_queue
       rd_pending_q <= rd_issue;
       slot_valid_q <= slot_valid_d;
       slot_count_q <= slot_count_next;
+      skip_q       <= skip_d;
       for (int unsigned j = 0; j < NumSlots; j++) begin
         reach_q[j] <= reach_d[j];
       end
@@ -331,10 +385,8 @@ module omp_gcl_sched_queue
 
   always_ff @(posedge clk_i) begin
     for (int unsigned j = 0; j < NumSlots; j++) begin
-      slot_q[j] <= slot_d[j];
-    end
-    for (int unsigned j = 0; j < ShortSlots; j++) begin
-      wire_at_q[j] <= wire_at_d[j];
+      slot_q[j]    <= slot_d[j];
+      slot_at_q[j] <= slot_at_d[j];
     end
   end
 
@@ -353,8 +405,31 @@ module omp_gcl_sched_queue
   assign head_pos_o = head_pos_q;
   assign pop_o      = pop;
 
+  // Restart: the entry in force waits a few cycles at the head for its
+  // successor, so that it is left out when the successor is due as well
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restarted_q <= 1'b0;
+    end else if (flush_i) begin
+      restarted_q <= 1'b1;
+    end else if (direct || view_load) begin
+      restarted_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_wait_q <= '0;
+    end else if (flush_i) begin
+      restart_wait_q <= RestartWaitWidth'(RestartWaitCycles);
+    end else if (direct || slot_valid_q[1]) begin
+      restart_wait_q <= '0;
+    end else if (restart_wait_q != '0 && slot_valid_q[0]) begin
+      restart_wait_q <= restart_wait_q - 1'b1;
+    end
+  end
+
   // Apply
-  entry_t                                   head;
   logic   [NumClasses-1:0]                  gates_q;
   logic   [NumClasses-1:0]                  gates_d;
   logic                                     hold_q;
@@ -364,46 +439,94 @@ module omp_gcl_sched_queue
   logic                                     list_started_q;
   logic                                     list_started_d;
   logic                                     show_list;
-  logic   [NumClasses-1:0]                  view_open_d;
-  logic                                     view_hold_d;
 
-  assign head  = slot_q[0];
-  assign opens = pop ? (head.gates & ~gates_q) : '0;
+  assign opens = pop ? (slot_q[0].gates & ~gates_q) : '0;
+
+  // Hold and list start as they stand after each slot
+  logic [NumSlots-1:0] hold_after;
+  logic [NumSlots-1:0] cct_upto;
+
+  always_comb begin
+    logic hold;
+    logic cct;
+    hold = hold_q;
+    cct  = 1'b0;
+    for (int unsigned j = 0; j < NumSlots; j++) begin
+      // A first list, also one after a stop, starts without the old hold
+      if (slot_q[j].cct && !running_i) begin
+        hold = 1'b0;
+      end
+      if (slot_q[j].op == OpSetHold) begin
+        hold = 1'b1;
+      end else if (slot_q[j].op == OpSetRelease) begin
+        hold = 1'b0;
+      end
+      cct = cct || slot_q[j].cct;
+      hold_after[j] = hold;
+      cct_upto[j] = cct;
+    end
+  end
+
+  // Wire state of the stages: the state shown, the applied gates and hold
+  // behind it, and the stamp it waits for
+  typedef struct packed {
+    logic [NumClasses-1:0] shown;
+    logic [NumClasses-1:0] gates;
+    logic                  hold;
+    stamp_t                at;
+  } stage_t;
+
+  stage_t                wire_q;
+  logic [NumClasses-1:0] select_gates;
+  logic                  select_hold;
+  logic                  select_cct;
+  stamp_t                select_at;
+
+  always_comb begin
+    select_gates = '0;
+    select_hold  = 1'b0;
+    select_cct   = 1'b0;
+    select_at    = '0;
+    for (int unsigned j = 0; j < NumSlots; j++) begin
+      if (show_slot[j]) begin
+        select_gates = select_gates | slot_q[j].gates;
+        select_hold  = select_hold | hold_after[j];
+        select_cct   = select_cct | cct_upto[j];
+        select_at    = select_at | slot_at_q[j];
+      end
+    end
+  end
 
   always_comb begin
     gates_d = gates_q;
     hold_d  = hold_q;
-    if (pop) begin
-      gates_d = head.gates;
-
-      // A first list, also one after a stop, starts without the old hold
-      if (head.cct && !running_i) begin
-        hold_d = 1'b0;
-      end
-      if (head.op == OpSetHold) begin
-        hold_d = 1'b1;
-      end else if (head.op == OpSetRelease) begin
-        hold_d = 1'b0;
-      end
+    if (flush_i) begin
+      gates_d = wire_q.gates;
+      hold_d  = wire_q.hold;
+    end else if (pop) begin
+      gates_d = slot_q[0].gates;
+      hold_d  = hold_after[0];
     end
   end
 
-  // The list is shown from its first applied event on, before the engine
-  // has raised running after the bank swap.
-  assign list_started_d = (pop && head.cct) || (list_started_q && !running_i);
+  // The list is shown from its first shown event on, before the engine has
+  // raised running after the bank swap. A first event that was applied
+  // without being shown is remembered for the state that supersedes it.
+  logic cct_passed_q;
+
+  assign list_started_d = (view_load && (slot_q[0].cct || cct_passed_q)) ||
+      (direct && (select_cct || cct_passed_q)) || (list_started_q && !running_i);
   assign show_list = running_i || list_started_d;
 
-  always_comb begin
-    if (!gate_enable_i) begin
-      view_open_d = '1;
-    end else if (show_list) begin
-      view_open_d = gates_d;
-    end else begin
-      view_open_d = idle_gates_i;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cct_passed_q <= 1'b0;
+    end else if (flush_i || view_load || direct) begin
+      cct_passed_q <= 1'b0;
+    end else if (pop && slot_q[0].cct) begin
+      cct_passed_q <= 1'b1;
     end
   end
-
-  assign view_hold_d = gate_enable_i && show_list && hold_d;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -418,7 +541,7 @@ module omp_gcl_sched_queue
       gates_q        <= gates_d;
       hold_q         <= hold_d;
       list_started_q <= list_started_d;
-      cct_applied_o  <= pop && head.cct;
+      cct_applied_o  <= pop && slot_q[0].cct;
       for (int unsigned c = 0; c < NumClasses; c++) begin
         if (opens[c]) begin
           run_idx_q[c] <= run_idx_q[c] + 1'b1;
@@ -427,133 +550,149 @@ module omp_gcl_sched_queue
     end
   end
 
-  assign applied_gates_o = gates_q;
+  // A restart keeps the gates on the wire, so the enqueue side starts again
+  // from them rather than from a state still on its way
+  assign applied_gates_o = flush_i ? wire_q.gates : gates_q;
   assign run_opens_o     = opens;
   assign run_idx_o       = run_idx_q;
-  assign view_open_d_o   = view_open_d;
-  assign view_list_d_o   = gate_enable_i && show_list;
 
-  // Short path. During a catch-up an event already due on the wire skips the
-  // lookahead. The head is compared with the registered PTP time alone, and
-  // when it is due its state goes to the view at once and the forced pop of
-  // the next cycle applies it. The view and the wire keep their order. A state
-  // pending in the view stage moves to the wire as soon as it is due and the
-  // lead stage holds nothing pending, and a due state with nothing ahead of it
-  // goes to the view and the wire together. So the wire still shows every
-  // state, one a cycle, and the first state that a step passed reaches it one
-  // cycle after the new time is seen. Outside a catch-up nothing changes.
-  logic [NumClasses-1:0] ahead_gates;
-  omp_gcl_op_e           ahead_op;
-  logic                  ahead_cct;
-  stamp_t                ahead_at;
-  logic                  late_head;
-  logic                  late_next;
-  logic                  short_due;
-  logic                  view_pending_q;
-  logic                  lead_pending_q;
+  // View stage. A pop that a later ripe entry supersedes leaves the view as
+  // it is.
+  logic [NumClasses-1:0] view_gates_q;
+  logic                  view_hold_q;
   stamp_t                view_at_q;
-  logic                  view_late;
-  logic                  wire_free;
-  logic                  pop_direct;
-  logic                  short_direct;
-  logic                  short_hold;
-  logic                  short_show;
-  logic [NumClasses-1:0] short_open;
+  logic [NumClasses-1:0] view_gates_d;
+  logic                  view_hold_d;
+  logic [NumClasses-1:0] view_open_d;
+  stage_t                view;
 
-  assign late_head = slot_valid_q[0] && on_wire(wire_at_q[0], ptp_time_i);
-  assign late_next = slot_valid_q[1] && on_wire(wire_at_q[1], ptp_time_i);
-
-  // A forced pop takes an event that is in the view already, so the event
-  // behind it may follow in the same cycle. A pop of the normal path holds
-  // the view for its own event.
-  assign ahead_gates = short_q ? slot_q[1].gates : slot_q[0].gates;
-  assign ahead_op = short_q ? slot_q[1].op : slot_q[0].op;
-  assign ahead_cct = short_q ? slot_q[1].cct : slot_q[0].cct;
-  assign ahead_at = short_q ? wire_at_q[1] : wire_at_q[0];
-  assign short_due = catch_up_i && !flush_i && !cut_search_i && !cut_i &&
-      (short_q ? late_next : !pop && late_head);
-
-  assign view_late = catch_up_i && view_pending_q && on_wire(view_at_q, ptp_time_i);
-  assign wire_free = catch_up_i && !lead_pending_q && !view_pending_q;
-  assign pop_direct = wire_free && pop && !short_q && late_head;
-  assign short_direct = wire_free && short_due;
-  assign short_applied_o = short_due || view_late || pop_direct;
+  assign view_load = pop && !skip_q[0] && !skip_now[0] && !direct;
 
   always_comb begin
-    short_hold = (ahead_cct && !running_i) ? 1'b0 : hold_d;
-    if (ahead_op == OpSetHold) begin
-      short_hold = 1'b1;
-    end else if (ahead_op == OpSetRelease) begin
-      short_hold = 1'b0;
+    view_gates_d = view_gates_q;
+    view_hold_d  = view_hold_q;
+    if (flush_i) begin
+      view_gates_d = wire_q.gates;
+      view_hold_d  = wire_q.hold;
+    end else if (direct) begin
+      view_gates_d = select_gates;
+      view_hold_d  = select_hold;
+    end else if (view_load) begin
+      view_gates_d = slot_q[0].gates;
+      view_hold_d  = hold_after[0];
     end
-    short_show = running_i || ahead_cct || list_started_d;
+
     if (!gate_enable_i) begin
-      short_open = '1;
-    end else if (short_show) begin
-      short_open = ahead_gates;
+      view_open_d = '1;
+    end else if (show_list) begin
+      view_open_d = view_gates_d;
     end else begin
-      short_open = idle_gates_i;
+      view_open_d = idle_gates_i;
     end
   end
 
-  // View and wire
-  logic [NumClasses-1:0] wire_lead_q;
-  logic [NumClasses-1:0] wire_q;
+  assign view_open_d_o = view_open_d;
+  assign view_list_d_o = gate_enable_i && show_list;
+  assign view = '{shown: open_o, gates: view_gates_q, hold: view_hold_q, at: view_at_q};
+
+  // Lead stage, two deep, and the wire. In even time the head of the lead
+  // stage leaves every cycle. During a catch-up it leaves once it is ripe,
+  // and a ripe state further on goes to the wire at once, passing over the
+  // earlier ones.
+  stage_t     lead_q[LeadDepth];
+  logic       lead_leave;
+  logic [1:0] lead_left;
+  logic       view_late;
+  logic       second_late;
+  logic       view_move;
+  stage_t     direct_stage;
+
+  assign direct_stage = '{shown: view_open_d, gates: select_gates, hold: select_hold, at: select_at};
+  assign view_late = late_mode && view_pending_q && ripe(view_at_q, ptp_time_i);
+  assign second_late = late_mode && lead_count_q == 2'd2 && ripe(lead_q[1].at, ptp_time_i);
+  assign lead_leave = lead_count_q != '0 && (!catch_up_i || ripe(lead_q[0].at, ptp_time_i));
+  assign lead_left = lead_count_q - 2'(lead_leave);
+  assign view_move = view_pending_q && (second_late || lead_left < 2'd2);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      short_q        <= 1'b0;
       view_pending_q <= 1'b0;
-      lead_pending_q <= 1'b0;
+      lead_count_q   <= '0;
+      view_gates_q   <= '1;
+      view_hold_q    <= 1'b0;
       open_o         <= '1;
       hold_o         <= 1'b0;
-      wire_lead_q    <= '1;
-      wire_q         <= '1;
-    end else begin
-      short_q <= short_due;
-
-      // View stage
-      if (short_due) begin
-        open_o         <= short_open;
-        hold_o         <= gate_enable_i && short_show && short_hold;
-        view_pending_q <= !short_direct;
-      end else begin
-        open_o         <= view_open_d;
-        hold_o         <= view_hold_d;
-        view_pending_q <= pop && !short_q && !pop_direct;
+      wire_q         <= '{shown: '1, gates: '1, hold: 1'b0, at: '0};
+      for (int unsigned j = 0; j < LeadDepth; j++) begin
+        lead_q[j] <= '{shown: '1, gates: '1, hold: 1'b0, at: '0};
       end
+    end else begin
+      view_gates_q <= view_gates_d;
+      view_hold_q  <= view_hold_d;
+      open_o       <= view_open_d;
+      hold_o       <= gate_enable_i && show_list && view_hold_d;
 
-      // Lead stage and wire
-      if (short_direct) begin
-        wire_lead_q    <= short_open;
-        wire_q         <= short_open;
-        lead_pending_q <= 1'b0;
-      end else if (pop_direct) begin
-        wire_lead_q    <= view_open_d;
-        wire_q         <= view_open_d;
-        lead_pending_q <= 1'b0;
-      end else if (view_late && !lead_pending_q) begin
-        wire_lead_q    <= open_o;
-        wire_q         <= open_o;
-        lead_pending_q <= 1'b0;
+      if (flush_i) begin
+        // A state not yet on the wire never reaches it
+        view_pending_q <= 1'b0;
+        lead_count_q   <= '0;
+        lead_q[0]      <= wire_q;
+      end else if (direct) begin
+        view_pending_q <= 1'b0;
+        lead_count_q   <= '0;
+        lead_q[0]      <= direct_stage;
+        wire_q         <= direct_stage;
+      end else if (view_late) begin
+        view_pending_q <= view_load;
+        lead_count_q   <= '0;
+        lead_q[0]      <= view;
+        wire_q         <= view;
       end else begin
-        wire_lead_q    <= open_o;
-        wire_q         <= wire_lead_q;
-        lead_pending_q <= view_pending_q;
+        view_pending_q <= view_load || (view_pending_q && !view_move);
+        if (second_late) begin
+          wire_q       <= lead_q[1];
+          lead_q[0]    <= view;
+          lead_count_q <= 2'(view_move);
+        end else begin
+          if (lead_count_q == '0 || lead_leave) begin
+            wire_q <= lead_q[0];
+          end
+          case (lead_left)
+            2'd0: begin
+              lead_q[0]    <= view;
+              lead_count_q <= 2'(view_move);
+            end
+            2'd1: begin
+              if (lead_leave) begin
+                lead_q[0] <= lead_q[1];
+              end
+              lead_q[1]    <= view;
+              lead_count_q <= 2'd1 + 2'(view_move);
+            end
+            default: begin
+              lead_count_q <= 2'd2;
+            end
+          endcase
+        end
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (short_due) begin
-      view_at_q <= ahead_at;
-    end else if (pop) begin
-      view_at_q <= wire_at_q[0];
+    if (direct) begin
+      view_at_q <= select_at;
+    end else if (view_load) begin
+      view_at_q <= slot_at_q[0];
     end
   end
 
-  assign wire_gates_o = wire_q;
-  assign oper_gates_o = wire_q;
+  assign wire_gates_o = wire_q.shown;
+  assign oper_gates_o = wire_q.shown;
+
+  // Anything out of the even-time flow keeps the catch-up going, so that the
+  // open times read 0 while the view is ahead of the wire or of the apply
+  assign short_applied_o = direct || view_late || second_late || (|skip_q) ||
+      (lead_count_q != '0 && !lead_leave);
 
 `ifndef SYNTHESIS
   // Applied event times and wire times, rebuilt against the PTP time
@@ -566,29 +705,36 @@ module omp_gcl_sched_queue
     return seconds * longint'(NsPerSecond) + longint'(ns);
   endfunction
 
-  logic   [NumSlots-1:0] slot_valid_shape;
-  logic                  applied_any_q;
-  logic   [SecWidth-1:0] applied_sec_q;
-  logic   [ NsWidth-1:0] applied_ns_q;
-  logic   [         2:0] wire_event_q;
-  entry_t                wire_entry_q     [3];
+  logic [NumSlots-1:0] slot_valid_shape;
+  logic [NumSlots-1:0] skip_shape;
+  logic [NumSlots-1:0] keep_mask;
+  logic                applied_any_q;
+  logic [SecWidth-1:0] applied_sec_q;
+  logic [ NsWidth-1:0] applied_ns_q;
+  logic                wire_take;
+  logic                wire_take_q;
 
   assign slot_valid_shape = slot_valid_q + 1'b1;
+  assign skip_shape = skip_q + 1'b1;
+  assign wire_take = !flush_i && (direct || view_late || second_late || lead_leave);
+
+  always_comb begin
+    for (int unsigned j = 0; j < NumSlots; j++) begin
+      keep_mask[j] = queue_ptr_t'(j) < cut_keep;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       applied_any_q <= 1'b0;
-      wire_event_q  <= '0;
+      wire_take_q   <= 1'b0;
     end else begin
       if (pop) begin
         applied_any_q <= 1'b1;
-        applied_sec_q <= head.sec;
-        applied_ns_q  <= head.ns;
+        applied_sec_q <= slot_q[0].sec;
+        applied_ns_q  <= slot_q[0].ns;
       end
-      wire_event_q <= {wire_event_q[1:0], pop};
-      wire_entry_q[0] <= head;
-      wire_entry_q[1] <= wire_entry_q[0];
-      wire_entry_q[2] <= wire_entry_q[1];
+      wire_take_q <= wire_take;
       if (flush_i) begin
         applied_any_q <= 1'b0;
       end
@@ -607,6 +753,9 @@ module omp_gcl_sched_queue
       cut_i |-> cut_ahead <= wr_ptr_q - head_pos_q);
   cut_keeps_applied_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cut_i |-> !(pop && cut_ahead == '0));
+  // A skipped entry is due, so a cut at a later cycle start never drops one
+  cut_keeps_skipped_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cut_i |-> (skip_d & ~keep_mask) == '0);
   head_position_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rd_ptr_q - head_pos_q == queue_ptr_t'(slot_count_q) + queue_ptr_t'(rd_pending_q));
@@ -617,15 +766,24 @@ module omp_gcl_sched_queue
       (slot_valid_shape & slot_valid_q) == '0 && $countones(
       slot_valid_q
   ) == int'(slot_count_q));
+  skips_lead_slots_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (skip_shape & skip_q) == '0 && (skip_q & ~slot_valid_q) == '0);
   slots_in_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       int'(slot_count_q) + int'(rd_pending_q) <= int'(NumSlots));
+  lead_in_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lead_count_q <= 2'(LeadDepth));
+  view_never_lost_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      view_load |-> !view_pending_q || view_move || view_late);
   applied_in_order_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop && applied_any_q |-> full_ns(
-      ptp_time_i.sec, head.sec, head.ns
+      ptp_time_i.sec, slot_q[0].sec, slot_q[0].ns
   ) >= full_ns(
       ptp_time_i.sec, applied_sec_q, applied_ns_q
   ));
+
   // In even time the wire follows the view two cycles later
   logic [1:0] catch_hist_q;
 
@@ -640,49 +798,46 @@ module omp_gcl_sched_queue
   wire_follows_view_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ##2 catch_hist_q == '0 |-> wire_gates_o == $past(open_o, 2));
-  short_pops_next_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) short_q && !flush_i |-> pop);
-  short_only_late_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      short_due |-> catch_up_i && on_wire(ahead_at, ptp_time_i));
   // The wire never passes over a state that is pending ahead of it
+  stage_t lead_head;
+
+  assign lead_head = lead_q[0];
+
   wire_keeps_order_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lead_pending_q |=> wire_q == $past(wire_lead_q));
+      lead_count_q != '0 && !direct && !view_late && !second_late && !flush_i |=>
+      wire_q == $past(wire_q) || wire_q == $past(lead_head));
   hold_follows_apply_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni && !gate_enable_i |=> !hold_o);
-  // A backward time step between the compare and the wire makes an event
-  // that was due look early, so the check skips the cycles around one. The
-  // step in the cycle of the check itself counts too, because the event
-  // reached the wire on the time before it.
-  omp_time_t       last_ptp_q;
-  logic            stepping_back;
-  logic      [7:0] stepped_back_q;
+
+  // A state on the wire is never ahead of the PTP time. The time we see is
+  // InputStages cycles old, so the wire is up to that much later, rounded up
+  // to whole ns. In the cycle of a backward step the state left on the time
+  // before it, which we take one ns on.
+  localparam int unsigned InputLagNs = (InputStages * CFG.clock_period_ps + 999) / 1000;
+
+  omp_time_t last_ptp_q;
+  logic      stepping_back;
+  longint    check_ns;
 
   assign stepping_back = (ptp_time_i.sec < last_ptp_q.sec) ||
       ((ptp_time_i.sec == last_ptp_q.sec) && (ptp_time_i.ns < last_ptp_q.ns));
+  assign check_ns = stepping_back ?
+      longint'(last_ptp_q.sec) * longint'(NsPerSecond) + longint'(last_ptp_q.ns) + 1 :
+      longint'(ptp_time_i.sec) * longint'(NsPerSecond) + longint'(ptp_time_i.ns);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       last_ptp_q <= '0;
-      stepped_back_q <= '0;
     end else begin
       last_ptp_q <= ptp_time_i;
-      stepped_back_q <= {stepped_back_q[6:0], stepping_back};
     end
   end
 
-  // The time we see is InputStages cycles old, so the wire is up to that much
-  // later, rounded up to whole ns
-  localparam int unsigned InputLagNs = (InputStages * CFG.clock_period_ps + 999) / 1000;
-
   never_early_on_wire_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wire_event_q[2] && !stepping_back && (stepped_back_q == '0) |-> full_ns(
-      ptp_time_i.sec, ptp_time_i.sec[SecWidth-1:0], ptp_time_i.ns[NsWidth-1:0]
-  ) + longint'(egress_latency_i) + longint'(InputLagNs) >= full_ns(
-      ptp_time_i.sec, wire_entry_q[2].sec, wire_entry_q[2].ns
-  ));
+      wire_take_q |-> check_ns + longint'(InputLagNs) >=
+      full_ns(ptp_time_i.sec, wire_q.at.sec, wire_q.at.ns) + longint'(MarginNs));
 `endif
 
 endmodule
