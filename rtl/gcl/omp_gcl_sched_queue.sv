@@ -63,7 +63,8 @@ module omp_gcl_sched_queue
   localparam int unsigned AddrWidth = $clog2(Depth);
   localparam int unsigned NumSlots = 8;
   localparam int unsigned SlotCountWidth = $clog2(NumSlots + 1);
-  localparam int unsigned LeadDepth = 2;
+  localparam int unsigned LeadDepth = 3;
+  localparam int unsigned LeadCountWidth = $clog2(LeadDepth + 1);
 
   // A state that leaves for the wire in a cycle shows on tx_gate_state_o the
   // cycle after, when the port's time is InputStages + 1 cycles on from ours.
@@ -242,8 +243,9 @@ module omp_gcl_sched_queue
   // Late entries, during a catch-up and after a restart. Times are in queue
   // order, so the ripe slots are a prefix and the last of them is the state
   // in force. The slots before it are superseded and are applied without
-  // being shown. The last one is shown at once, unless its successor may
-  // still be ripe and is not read yet.
+  // being shown. During a catch-up the last one is shown at once, unless its
+  // successor may still be ripe and is not read yet. After a restart it takes
+  // the normal path, which keeps the wire two cycles behind the view.
   logic [NumSlots-1:0] slot_ripe;
   logic [NumSlots-1:0] show_slot;
   logic                more_queued;
@@ -266,7 +268,8 @@ module omp_gcl_sched_queue
       next_ripe = (j + 1 < NumSlots) ? slot_ripe[(j+1)%NumSlots] : 1'b0;
       next_known = (j + 1 < NumSlots) ? slot_valid_q[(j+1)%NumSlots] : 1'b0;
       skip_now[j] = next_ripe;
-      show_slot[j] = slot_ripe[j] && !next_ripe && !skip_q[j] && (next_known || !more_queued);
+      show_slot[j] = catch_up_i && slot_ripe[j] && !next_ripe && !skip_q[j] &&
+          (next_known || !more_queued);
     end
   end
 
@@ -274,12 +277,13 @@ module omp_gcl_sched_queue
 
   // A state that goes to the view must find room ahead of it, which is judged
   // on registered state alone to keep the time compares off the pop.
-  logic [1:0] lead_count_q;
-  logic       view_pending_q;
-  logic       restart_holds;
+  logic [LeadCountWidth-1:0] lead_count_q;
+  logic                      view_pending_q;
+  logic                      restart_holds;
 
   assign restart_holds = restart_wait_q != '0 && !slot_valid_q[1];
-  assign pop_room = !(lead_count_q == 2'd2 && view_pending_q) && !restart_holds;
+  assign pop_room = !(lead_count_q >= LeadCountWidth'(LeadDepth - 1) && view_pending_q) &&
+      !restart_holds;
 
   assign due = reach_q[0].known &&
       (reach_q[0].sec_before || (reach_q[0].sec_same && reach_q[0].ns_reached));
@@ -595,24 +599,77 @@ module omp_gcl_sched_queue
   assign view_list_d_o = gate_enable_i && show_list;
   assign view = '{shown: open_o, gates: view_gates_q, hold: view_hold_q, at: view_at_q};
 
-  // Lead stage, two deep, and the wire. In even time the head of the lead
-  // stage leaves every cycle. During a catch-up it leaves once it is ripe,
-  // and a ripe state further on goes to the wire at once, passing over the
-  // earlier ones.
-  stage_t     lead_q[LeadDepth];
-  logic       lead_leave;
-  logic [1:0] lead_left;
-  logic       view_late;
-  logic       second_late;
-  logic       view_move;
-  stage_t     direct_stage;
+  // Lead stage and wire. In even time the head of the lead stage leaves
+  // every cycle. During a catch-up it leaves once it is ripe, and the latest
+  // state that is ripe goes to the wire at once, passing over earlier ones.
+  // A state that left on the time before a backward step is taken back into
+  // the lead stage the cycle after, because we see the step a cycle late.
+  stage_t                       lead_q[LeadDepth];
+  stage_t                       lead_d[LeadDepth];
+  logic   [LeadCountWidth-1:0]  lead_count_d;
+  stage_t                       lead_last;
+  stage_t                       wire_prev_q;
+  logic                         wire_took_q;
+  logic                         lead_leave;
+  logic                         view_late;
+  logic                         last_late;
+  logic                         take_back;
+  logic                         view_move;
+  stage_t                       direct_stage;
 
   assign direct_stage = '{shown: view_open_d, gates: select_gates, hold: select_hold, at: select_at};
-  assign view_late = late_mode && view_pending_q && ripe(view_at_q, ptp_time_i);
-  assign second_late = late_mode && lead_count_q == 2'd2 && ripe(lead_q[1].at, ptp_time_i);
+  always_comb begin
+    lead_last = lead_q[0];
+    for (int unsigned j = 1; j < LeadDepth; j++) begin
+      if (lead_count_q == LeadCountWidth'(j + 1)) begin
+        lead_last = lead_q[j];
+      end
+    end
+  end
+
+  assign view_late = catch_up_i && view_pending_q && ripe(view_at_q, ptp_time_i);
+  assign last_late = catch_up_i && lead_count_q > 1 && ripe(lead_last.at, ptp_time_i);
   assign lead_leave = lead_count_q != '0 && (!catch_up_i || ripe(lead_q[0].at, ptp_time_i));
-  assign lead_left = lead_count_q - 2'(lead_leave);
-  assign view_move = view_pending_q && (second_late || lead_left < 2'd2);
+  assign take_back = wire_took_q && catch_up_i && !ripe(wire_q.at, ptp_time_i) &&
+      lead_count_q < LeadCountWidth'(LeadDepth) && !direct && !view_late && !last_late;
+
+  always_comb begin
+    logic [LeadCountWidth-1:0] count;
+    for (int unsigned j = 0; j < LeadDepth; j++) begin
+      lead_d[j] = lead_q[j];
+    end
+    count = lead_count_q;
+    if (direct || view_late || last_late) begin
+      count = '0;
+    end else if (take_back) begin
+      for (int unsigned j = 1; j < LeadDepth; j++) begin
+        lead_d[j] = lead_q[j-1];
+      end
+      lead_d[0] = wire_q;
+      count = lead_count_q + 1'b1;
+    end else if (lead_leave) begin
+      for (int unsigned j = 0; j + 1 < LeadDepth; j++) begin
+        lead_d[j] = lead_q[j+1];
+      end
+      count = lead_count_q - 1'b1;
+    end
+
+    // The view moves on behind whatever stays, and is copied when nothing does
+    view_move = view_pending_q && !direct && !view_late &&
+        count < LeadCountWidth'(LeadDepth);
+    if (count == '0) begin
+      lead_d[0] = direct ? direct_stage : view;
+    end
+    if (view_move) begin
+      for (int unsigned j = 0; j < LeadDepth; j++) begin
+        if (count == LeadCountWidth'(j)) begin
+          lead_d[j] = view;
+        end
+      end
+      count = count + 1'b1;
+    end
+    lead_count_d = count;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -622,7 +679,9 @@ module omp_gcl_sched_queue
       view_hold_q    <= 1'b0;
       open_o         <= '1;
       hold_o         <= 1'b0;
+      wire_took_q    <= 1'b0;
       wire_q         <= '{shown: '1, gates: '1, hold: 1'b0, at: '0};
+      wire_prev_q    <= '{shown: '1, gates: '1, hold: 1'b0, at: '0};
       for (int unsigned j = 0; j < LeadDepth; j++) begin
         lead_q[j] <= '{shown: '1, gates: '1, hold: 1'b0, at: '0};
       end
@@ -637,42 +696,34 @@ module omp_gcl_sched_queue
         view_pending_q <= 1'b0;
         lead_count_q   <= '0;
         lead_q[0]      <= wire_q;
-      end else if (direct) begin
-        view_pending_q <= 1'b0;
-        lead_count_q   <= '0;
-        lead_q[0]      <= direct_stage;
-        wire_q         <= direct_stage;
-      end else if (view_late) begin
-        view_pending_q <= view_load;
-        lead_count_q   <= '0;
-        lead_q[0]      <= view;
-        wire_q         <= view;
+        wire_took_q    <= 1'b0;
       end else begin
-        view_pending_q <= view_load || (view_pending_q && !view_move);
-        if (second_late) begin
-          wire_q       <= lead_q[1];
-          lead_q[0]    <= view;
-          lead_count_q <= 2'(view_move);
-        end else begin
-          if (lead_count_q == '0 || lead_leave) begin
-            wire_q <= lead_q[0];
-          end
-          case (lead_left)
-            2'd0: begin
-              lead_q[0]    <= view;
-              lead_count_q <= 2'(view_move);
-            end
-            2'd1: begin
-              if (lead_leave) begin
-                lead_q[0] <= lead_q[1];
-              end
-              lead_q[1]    <= view;
-              lead_count_q <= 2'd1 + 2'(view_move);
-            end
-            default: begin
-              lead_count_q <= 2'd2;
-            end
-          endcase
+        view_pending_q <= view_load || (view_pending_q && !view_move && !view_late && !direct);
+        lead_count_q   <= lead_count_d;
+        for (int unsigned j = 0; j < LeadDepth; j++) begin
+          lead_q[j] <= lead_d[j];
+        end
+        wire_took_q <= 1'b0;
+        if (direct) begin
+          wire_q      <= direct_stage;
+          wire_prev_q <= wire_q;
+          wire_took_q <= 1'b1;
+        end else if (view_late) begin
+          wire_q      <= view;
+          wire_prev_q <= wire_q;
+          wire_took_q <= 1'b1;
+        end else if (last_late) begin
+          wire_q      <= lead_last;
+          wire_prev_q <= wire_q;
+          wire_took_q <= 1'b1;
+        end else if (take_back) begin
+          wire_q <= wire_prev_q;
+        end else if (lead_leave) begin
+          wire_q      <= lead_q[0];
+          wire_prev_q <= wire_q;
+          wire_took_q <= 1'b1;
+        end else if (lead_count_q == '0) begin
+          wire_q <= lead_q[0];
         end
       end
     end
@@ -691,7 +742,7 @@ module omp_gcl_sched_queue
 
   // Anything out of the even-time flow keeps the catch-up going, so that the
   // open times read 0 while the view is ahead of the wire or of the apply
-  assign short_applied_o = direct || view_late || second_late || (|skip_q) ||
+  assign short_applied_o = direct || view_late || last_late || take_back || (|skip_q) ||
       (lead_count_q != '0 && !lead_leave);
 
 `ifndef SYNTHESIS
@@ -716,7 +767,7 @@ module omp_gcl_sched_queue
 
   assign slot_valid_shape = slot_valid_q + 1'b1;
   assign skip_shape = skip_q + 1'b1;
-  assign wire_take = !flush_i && (direct || view_late || second_late || lead_leave);
+  assign wire_take = !flush_i && (direct || view_late || last_late || (lead_leave && !take_back));
 
   always_comb begin
     for (int unsigned j = 0; j < NumSlots; j++) begin
@@ -772,11 +823,11 @@ module omp_gcl_sched_queue
   slots_in_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       int'(slot_count_q) + int'(rd_pending_q) <= int'(NumSlots));
-  lead_in_range_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lead_count_q <= 2'(LeadDepth));
   view_never_lost_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       view_load |-> !view_pending_q || view_move || view_late);
+  take_back_keeps_lead_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_back |-> !lead_leave);
   applied_in_order_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop && applied_any_q |-> full_ns(
       ptp_time_i.sec, slot_q[0].sec, slot_q[0].ns
@@ -805,7 +856,7 @@ module omp_gcl_sched_queue
 
   wire_keeps_order_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lead_count_q != '0 && !direct && !view_late && !second_late && !flush_i |=>
+      lead_count_q != '0 && !direct && !view_late && !last_late && !take_back && !flush_i |=>
       wire_q == $past(wire_q) || wire_q == $past(lead_head));
   hold_follows_apply_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni && !gate_enable_i |=> !hold_o);
@@ -813,7 +864,7 @@ module omp_gcl_sched_queue
   // A state on the wire is never ahead of the PTP time. The time we see is
   // InputStages cycles old, so the wire is up to that much later, rounded up
   // to whole ns. In the cycle of a backward step the state left on the time
-  // before it, which we take one ns on.
+  // before it, which we take on by the larger even step of 2 ns.
   localparam int unsigned InputLagNs = (InputStages * CFG.clock_period_ps + 999) / 1000;
 
   omp_time_t last_ptp_q;
@@ -823,7 +874,7 @@ module omp_gcl_sched_queue
   assign stepping_back = (ptp_time_i.sec < last_ptp_q.sec) ||
       ((ptp_time_i.sec == last_ptp_q.sec) && (ptp_time_i.ns < last_ptp_q.ns));
   assign check_ns = stepping_back ?
-      longint'(last_ptp_q.sec) * longint'(NsPerSecond) + longint'(last_ptp_q.ns) + 1 :
+      longint'(last_ptp_q.sec) * longint'(NsPerSecond) + longint'(last_ptp_q.ns) + 2 :
       longint'(ptp_time_i.sec) * longint'(NsPerSecond) + longint'(ptp_time_i.ns);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
