@@ -11,6 +11,7 @@ module tb_gcl_sched;
   localparam int TotalCycles = 12_000_000;
   localparam longint SlackPs = 3000;
   localparam longint MaxOpenPs = longint'(32'hffff_ffff) * PsPerNs;
+  localparam longint ReadAllowance = 8;
 
   typedef enum int {
     EpochNormal,
@@ -167,6 +168,15 @@ module tb_gcl_sched;
   longint            last_jump_cycle;
   longint            last_step_cycle;
   int                passed_count;
+  bit                directed = 1'b0;
+  int                step_in_force = -1;
+  int                step_passed;
+  longint            worst_prefetched = 0;
+  longint            worst_beyond = 0;
+  int                worst_beyond_passed = 0;
+  int                step_beyond;
+  int                applied_count;
+  longint            skipped = 0;
   longint            next_step_cycle;
   int                steps_done;
   int                steps_passing;
@@ -319,16 +329,23 @@ module tb_gcl_sched;
       if (n0_next > 0 && ev_late[n0_next-1] + 1 > ev_late[n0_next]) begin
         ev_late[n0_next] = ev_late[n0_next-1] + 1;
       end
-      // Events passed by a step: the k-th by cycle k + 1 after the step, and
-      // never before one a cycle behind those of an earlier step
+      // Events passed by a step: the state in force by cycle 2 when it and
+      // its successor were prefetched, and as the reads allow when not
       if (cycle == last_step_cycle) begin
+        int beyond;
         passed_count++;
-        ev_late[n0_next] = cycle + passed_count + 1;
-        if (n0_next > 0 && ev_late[n0_next-1] + 1 > ev_late[n0_next]) begin
-          ev_late[n0_next] = ev_late[n0_next-1] + 1;
+        beyond = n0_next + 2 - (applied_count + int'(dut.u_queue.slot_count_q));
+        ev_late[n0_next] = cycle + 2;
+        if (beyond > 0) begin
+          ev_late[n0_next] += longint'(beyond) + ReadAllowance;
         end
+        step_beyond = beyond;
       end
       n0_next++;
+    end
+    if (cycle == last_step_cycle + 1 && passed_count > 0) begin
+      step_in_force = n0_next - 1;
+      step_passed = step_beyond;
     end
 
     if (wire_gates !== oper_gates) begin
@@ -352,10 +369,11 @@ module tb_gcl_sched;
     // it, so near a catch-up the hold is taken from the state it matches
     seen = {hold_hist[1], wire_gates};
     if (cycle - last_catch_cycle < 4) begin
-      if (wire_gates == state_of(cur + 1) % 256 && cur + 1 < n0_next) begin
-        seen[8] = state_of(cur + 1) >> 8;
-      end else if (wire_gates == state_of(cur) % 256) begin
-        seen[8] = state_of(cur) >> 8;
+      for (int j = n0_next - 1; j >= cur; j--) begin
+        if (wire_gates == state_of(j) % 256) begin
+          seen[8] = state_of(j) >> 8;
+          break;
+        end
       end
     end
     if (cycle - last_disable_cycle == 6 && seen != state_of(cur)) begin
@@ -369,8 +387,22 @@ module tb_gcl_sched;
     nxt = cur + 1;
     can_advance = nxt < n0_next;
     if (seen != state_of(cur)) begin
-      if (can_advance && seen == state_of(nxt)) begin
+      int skip_to;
+      // An entry whose successor is due as well need not be shown, so the
+      // wire may go on to any entry that is due
+      skip_to = -1;
+      for (int j = n0_next - 1; j > nxt; j--) begin
+        if (state_of(j) == seen || (cycle - last_catch_cycle < 4 && state_of(j) % 256 == seen % 256)) begin
+          skip_to = j;
+          break;
+        end
+      end
+      if (can_advance && seen == state_of(nxt) && skip_to < 0) begin
         cur = nxt;
+        lateness[(cycle-ev_n0[cur]>3)?3 : cycle-ev_n0[cur]]++;
+      end else if (skip_to >= 0) begin
+        cur = skip_to;
+        skipped += cur - nxt;
         lateness[(cycle-ev_n0[cur]>3)?3 : cycle-ev_n0[cur]]++;
       end else begin
         fail($sformatf(
@@ -396,10 +428,25 @@ module tb_gcl_sched;
     end else if (can_advance && state_of(nxt) == state_of(cur)) begin
       cur = nxt;
     end
-    if (cur + 1 < n0_next && ev_late[cur+1] <= cycle) begin
-      fail($sformatf("event %0d (at %0d ns) not on the wire by its deadline", cur + 1, ev_at[cur+1]
-           ));
-      cur++;
+    // The latest due entry may carry the state already shown
+    if (n0_next - 1 > cur && state_of(n0_next - 1) == seen) begin
+      skipped += n0_next - 2 - cur;
+      cur = n0_next - 1;
+    end
+    if (step_in_force >= 0 && cur >= step_in_force) begin
+      if (step_passed > 0 && cycle - last_step_cycle > worst_beyond) begin
+        worst_beyond = cycle - last_step_cycle;
+        worst_beyond_passed = step_passed;
+      end
+      if (step_passed <= 0 && cycle - last_step_cycle > worst_prefetched) begin
+        worst_prefetched = cycle - last_step_cycle;
+      end
+      step_in_force = -1;
+    end
+    if (n0_next - 1 > cur && ev_late[n0_next-1] <= cycle) begin
+      fail($sformatf("event %0d (at %0d ns) not on the wire by its deadline", n0_next - 1,
+                     ev_at[n0_next-1]));
+      cur = n0_next - 1;
     end
   endfunction
 
@@ -606,6 +653,9 @@ module tb_gcl_sched;
 
       check_wire(t_ns);
       check_open_ns(t_ps);
+      if (applied) begin
+        applied_count++;
+      end
 
       // Walker handshake
       if (event_valid && event_ready) begin
@@ -766,7 +816,7 @@ module tb_gcl_sched;
       last_catch_cycle = cycle;
     end
 
-    if (!epoch_active) begin
+    if (!epoch_active && !directed) begin
       flush <= 1'b0;
       event_valid <= 1'b0;
       cap_valid <= 1'b0;
@@ -897,6 +947,7 @@ module tb_gcl_sched;
       index_runs();
     end
     sent = 0;
+    applied_count = 0;
     n0_next = 0;
     cur = -1;
     view_idx = -1;
@@ -981,6 +1032,243 @@ module tb_gcl_sched;
              cur + 1, max_outstanding, ready_low_cycles);
   endtask
 
+  // Directed cases around time steps. The schedule is handed over from a
+  // list, and the wire and the time are sampled every cycle.
+  typedef struct {
+    longint   at;
+    logic [7:0] gates;
+  } feed_t;
+
+  feed_t     feed_q[$];
+  longint    sample_t[$];
+  logic [7:0] sample_wire[$];
+  int        directed_cases;
+  int        taken_back;
+
+  always @(posedge clk) begin
+    if (directed) begin
+      sample_t.push_back(now_ps / PsPerNs);
+      sample_wire.push_back(wire_gates);
+      if (event_valid && event_ready) begin
+        void'(feed_q.pop_front());
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (directed) begin
+      event_valid = feed_q.size() != 0 && !flush;
+      if (feed_q.size() != 0) begin
+        event_data = '{
+            at: ns_to_time(feed_q[0].at),
+            gates: feed_q[0].gates,
+            op: OpSetGates,
+            first: 1'b0,
+            cct: 1'b0
+        };
+        walk_pos = ns_to_time(feed_q[0].at);
+      end
+    end
+  end
+
+  task automatic directed_start(longint latency, longint start_ns);
+    directed = 1'b1;
+    feed_q.delete();
+    reset_req = 1'b1;
+    repeat (3) @(posedge clk);
+    latency_ns = latency;
+    cfg_speed = Speed10G;
+    cfg_idle = 8'h00;
+    jump_ps = start_ns * PsPerNs;
+    repeat (2) @(posedge clk);
+    reset_req = 1'b0;
+    repeat (8) @(posedge clk);
+    @(negedge clk);
+    running = 1'b1;
+  endtask
+
+  // Wait at a falling edge until the next cycle lies the given number of
+  // cycles before the first one whose time reaches wire_ns
+  task automatic directed_wait_before(longint wire_ns, int cycles_before);
+    forever begin
+      longint left_ps;
+      @(negedge clk);
+      left_ps = wire_ns * PsPerNs - now_ps;
+      if (left_ps > 0 && (left_ps + PeriodPs - 1) / PeriodPs == cycles_before + 1) begin
+        break;
+      end
+    end
+  endtask
+
+  // Gates from a sample on, in the time base of the sample
+  function automatic int first_sample_at(int from, longint wire_ns);
+    for (int i = from; i < sample_t.size(); i++) begin
+      if (sample_t[i] >= wire_ns) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Backward step of step_ns, landing cycles_before cycles ahead of an
+  // entry. The entry must change the wire no earlier than its time on the
+  // new time base and at most two cycles later.
+  task automatic directed_back_step(longint latency);
+    longint start_ns;
+    longint first_ns;
+    longint steps[3];
+    int index;
+    start_ns = 2000 * NsPerSec + 200_000;
+    first_ns = start_ns + latency + 6000;
+    directed_start(latency, start_ns);
+    for (int i = 0; i < 160; i++) begin
+      feed_q.push_back('{at: first_ns + 3000 * i, gates: (i % 2 == 0) ? 8'h0F : 8'hF0});
+    end
+    steps = '{200, 550, 900};
+    index = 3;
+    for (int m = 1; m <= 7; m++) begin
+      foreach (steps[s]) begin
+        longint wire_ns;
+        logic [7:0] old_gates;
+        logic [7:0] new_gates;
+        int from;
+        int due;
+        int seen;
+        wire_ns = first_ns + 3000 * index - latency;
+        old_gates = (index % 2 == 0) ? 8'hF0 : 8'h0F;
+        new_gates = ~old_gates;
+        directed_wait_before(wire_ns, m);
+        jump_ps = now_ps + PeriodPs - steps[s] * PsPerNs;
+        from = sample_t.size() + 1;
+        repeat (int'((steps[s] * PsPerNs) / PeriodPs) + 40) @(posedge clk);
+        due = first_sample_at(from, wire_ns);
+        seen = -1;
+        for (int i = from + 2; i < sample_t.size(); i++) begin
+          if (sample_wire[i] == new_gates && seen < 0) begin
+            seen = i;
+          end
+        end
+        directed_cases++;
+        if (due < 0 || seen < due || seen > due + 2) begin
+          fail($sformatf(
+               "backward step of %0d ns %0d cycles before an entry, latency %0d: gates %h came %0d cycles from its time",
+               steps[s], m, latency, new_gates, seen - due));
+        end
+        // A state that left for the wire on the time before the step shows
+        // in the cycle after it and is taken back in the next
+        for (int i = from; i < due && i < sample_t.size(); i++) begin
+          if (m == 1 && i == from + 1 && sample_wire[i] === new_gates) begin
+            taken_back++;
+          end else if (sample_wire[i] !== old_gates) begin
+            fail($sformatf("backward step of %0d ns, latency %0d: gates %h %0d cycles early",
+                           steps[s], latency, sample_wire[i], due - i));
+            break;
+          end
+        end
+        index += 2;
+      end
+    end
+    directed = 1'b0;
+  endtask
+
+  // Restart: a step of restart_ns, and 4 cycles later the flush. The entry
+  // in force comes from the walker a while later and its successor two
+  // cycles behind it. No state of the old queue may reach the wire, and when
+  // the successor is due as well the entry in force is not shown.
+  task automatic directed_restart(longint latency, longint restart_ns, bit superseded);
+    longint start_ns;
+    longint first_ns;
+    longint wire_ns;
+    longint new_ns;
+    int from;
+    int seen;
+    int shown_force;
+    start_ns = 3000 * NsPerSec + 500_000;
+    first_ns = start_ns + latency + 6000;
+    directed_start(latency, start_ns);
+    for (int i = 0; i < 8; i++) begin
+      feed_q.push_back('{at: first_ns + 3000 * i, gates: (i % 2 == 0) ? 8'h0F : 8'hF0});
+    end
+    wire_ns = first_ns + 3000 - latency;
+    directed_wait_before(wire_ns, 3);
+    new_ns = now_ps / PsPerNs + restart_ns;
+    jump_ps = now_ps + PeriodPs + restart_ns * PsPerNs;
+    from = sample_t.size() + 1;
+    repeat (4) @(negedge clk);
+    flush = 1'b1;
+    feed_q.delete();
+    @(negedge clk);
+    flush = 1'b0;
+    repeat (100) @(negedge clk);
+    // Entry in force at the reference, and a successor that is due by now
+    // or one that is not
+    feed_q.push_back('{at: new_ns + latency - 1000, gates: 8'h3C});
+    feed_q.push_back('{at: new_ns + latency + (superseded ? 60 : 3000), gates: 8'hC3});
+    feed_q.push_back('{at: new_ns + latency + 6000, gates: 8'h0F});
+    repeat (60) @(posedge clk);
+    seen = -1;
+    shown_force = -1;
+    for (int i = from; i < sample_t.size(); i++) begin
+      if (sample_wire[i] == 8'h3C && shown_force < 0) shown_force = i;
+      if (sample_wire[i] == 8'hC3 && seen < 0) seen = i;
+      if (sample_wire[i] != 8'h0F && sample_wire[i] != 8'h3C && sample_wire[i] != 8'hC3) begin
+        fail($sformatf("restart by %0d ns: gates %h of the old queue on the wire %0d cycles after the step",
+                       restart_ns, sample_wire[i], i - from));
+        break;
+      end
+    end
+    directed_cases++;
+    if (superseded && (shown_force >= 0 || seen < 0)) begin
+      fail($sformatf("restart by %0d ns: superseded entry in force shown (%0d), successor at %0d",
+                     restart_ns, shown_force - from, seen - from));
+    end
+    if (!superseded && (shown_force < 0 || seen >= 0)) begin
+      fail($sformatf("restart by %0d ns: entry in force at %0d, successor at %0d", restart_ns,
+                     shown_force - from, seen - from));
+    end
+    directed = 1'b0;
+  endtask
+
+  // Eight entries of 100 ns and one of 5200 ns. A step from 60 ns before a
+  // cycle start to 70 ns before entry k + 1 passes k entries, and the state
+  // of entry k must be on the wire by cycle 2.
+  task automatic directed_forward_step(longint latency);
+    longint start_ns;
+    longint base_ns;
+    start_ns = 1500 * NsPerSec + 300_000;
+    base_ns = start_ns + latency + 12_000;
+    directed_start(latency, start_ns);
+    for (int c = 0; c < 12; c++) begin
+      for (int e = 0; e < 8; e++) begin
+        feed_q.push_back('{at: base_ns + 6000 * c + 100 * e, gates: 8'(1 << e)});
+      end
+      feed_q.push_back('{at: base_ns + 6000 * c + 800, gates: 8'hFF});
+    end
+    for (int k = 1; k <= 7; k++) begin
+      longint cycle_ns;
+      int from;
+      int seen;
+      cycle_ns = base_ns + 6000 * k - latency;
+      directed_wait_before(cycle_ns - 60, 0);
+      jump_ps = (cycle_ns + 100 * k - 70) * PsPerNs;
+      from = sample_t.size() + 1;
+      repeat (20) @(posedge clk);
+      seen = -1;
+      for (int i = from; i < sample_t.size(); i++) begin
+        if (sample_wire[i] == 8'(1 << (k - 1))) begin
+          seen = i - from;
+          break;
+        end
+      end
+      directed_cases++;
+      if (seen < 0 || seen > 2) begin
+        fail($sformatf("forward step past %0d entries, latency %0d: state in force in cycle %0d", k,
+                       latency, seen));
+      end
+    end
+    directed = 1'b0;
+  endtask
+
   initial begin
     omp_speed_e speeds[3];
     longint latencies[3];
@@ -1011,6 +1299,19 @@ module tb_gcl_sched;
     disable_end_cycle = -1;
     abort_cycle = -1;
     rotate = $urandom_range(2);
+    directed_cases = 0;
+    taken_back = 0;
+
+    foreach (latencies[i]) begin
+      directed_back_step(latencies[i]);
+    end
+    directed_restart(latencies[rotate], -300_000, 1'b0);
+    directed_restart(latencies[rotate], -1_250_000, 1'b0);
+    directed_restart(latencies[rotate], -300_000, 1'b1);
+    directed_forward_step(0);
+    directed_forward_step(latencies[rotate]);
+    $display("directed: %0d cases, %0d states taken back the cycle after a step", directed_cases,
+             taken_back);
 
     for (int e = 0; e < 12; e++) begin
       run_epoch(EpochNormal, latencies[e%3], speeds[(e+rotate+e/3)%3]);
@@ -1039,6 +1340,9 @@ module tb_gcl_sched;
     end
     $display("wire changes 0, 1, 2 and 3 or more cycles after the earliest cycle: %0d %0d %0d %0d",
              lateness[0], lateness[1], lateness[2], lateness[3]);
+    $display(
+        "state in force after a step, latest cycle: %0d when prefetched, %0d beyond (%0d entries past the slots), %0d entries skipped",
+        worst_prefetched, worst_beyond, worst_beyond_passed, skipped);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
