@@ -456,32 +456,49 @@ and across a seconds boundary, is a time step when
    *D* < 1 − ``STEP_THRESHOLD`` or *D* > 2 + ``STEP_THRESHOLD``.
 
 ``STEP_THRESHOLD`` resets to 1000 ns and applies in both directions. Below it
-the list runs on, because every queued event has an absolute time. After a
-small backward step the states already applied stay until the time reaches
-the next event.
+the list runs on, because every queued event has an absolute time. We count
+the first cycle whose ``ptp_time_i`` shows the new time as cycle 0.
 
 The queue's lookahead and the open times assume that the time runs evenly,
 so every sample that does not follow the one before by 1 or 2 ns, whatever
-the size of the difference, starts a catch-up in the scheduler. We count the
-first cycle whose ``ptp_time_i`` shows the new time as cycle 0.
+the size of the difference, starts a catch-up in the scheduler. Every open
+time reads 0 from cycle 2 on, so selection starts no frame on an open time of
+the old time base. The catch-up ends seven cycles after the uneven sample, or
+seven cycles after the last cycle in which the scheduler held a state back,
+showed one at once or applied one without showing it, if that is later. With
+``GATE_ENABLED`` clear the open times keep their all-ones value.
 
-* Every open time reads 0 from cycle 2 on, so selection starts no frame on an
-  open time of the old time base. The catch-up ends seven cycles after the
-  uneven sample, or seven cycles after the last passed entry was applied if
-  that is later, and the open times read 0 until then. With ``GATE_ENABLED``
-  clear they keep their all-ones value.
-* An entry that a forward step passed reaches ``tx_gate_state_o`` in cycle 2
-  at the latest, and each further passed entry follows one cycle after the
-  one before, in order. A state that was already on its way to the wire when
-  the step came counts as the first. No passed entry is left out on
-  ``tx_gate_state_o``, so a step that passes *k* entries shows the last of
-  them in cycle *k* + 1.
+After a backward step the states that the scheduler had already taken from
+the queue wait in order until the new time reaches them, so every entry
+changes ``tx_gate_state_o`` at its time on the new time base, as "Apply
+timing" gives. The scheduler sees the time one cycle after the port does, so
+there is one exception. An entry that the old time base put on
+``tx_gate_state_o`` in cycle 1 shows there in cycle 1 only, is taken back in
+cycle 2, and comes again at its time. For example, with entries 0x0F and 0xF0
+and a step of 900 ns back in the cycle before 0xF0 is due, the gates show
+0xF0 in cycle 1, 0x0F from cycle 2, and 0xF0 again about 480 cycles later.
+
+A forward step passes the entries whose time now lies behind
+``ptp_time_i``. An entry whose successor is due as well has no time left on
+the new time base, so only the state in force is shown. The scheduler holds
+the next eight entries of the queue in flops.
+
+* When the state in force and the entry after it are among those eight, the
+  state in force reaches ``tx_gate_state_o`` by cycle 2. A state that was on
+  its way to the wire counts as a passed entry. For example, a step over
+  seven entries of 100 ns shows the seventh in cycle 2.
+* When the state in force lies *n* entries past those held at the step, the
+  passed entries are read from the queue one a cycle and applied without
+  being shown, and the state in force reaches ``tx_gate_state_o`` by cycle
+  *n* + 10. For example, a state in force ten entries past the eight came in
+  cycle 15.
 * Entries that the walker had not yet queued when the step passed them come
-  at the walker's pace, about one every two cycles, and are applied as they
-  reach the head of the queue. This needs a step larger than the queue's
-  horizon, so a raised ``STEP_THRESHOLD``.
-* While a config change cuts the queue at a cycle start, the passed entries
-  take the normal apply path, which adds up to six cycles.
+  at the walker's pace and are each shown as they arrive. The first reaches
+  ``tx_gate_state_o`` 15 cycles after cycle 0, also when queued entries came
+  before it, and the rest follow one every two cycles. This needs a step
+  larger than the queue's horizon, so a raised ``STEP_THRESHOLD``.
+* While a config change cuts the queue at a cycle start, no entry is read,
+  so a state in force beyond the eight waits until the cut is done.
 
 Frames on the wire at a step are covered in the interface chapter (XGMII
 transmit).
@@ -489,14 +506,17 @@ transmit).
 A step above the threshold restarts the engine while a list runs or the first
 list has been started. The restart goes as follows:
 
-1. The event queue and the open-run FIFOs are flushed. The gate states and
-   the hold request stay as they were. ``RESTARTING`` is set, so no frame
-   starts, and every open time reads 0. The gate view's ``restarted`` pulses
-   once, and selection abandons a suspended preemptable frame on it.
+1. Step detection takes until cycle 4, and a forward step shows passed
+   entries until then as above. The event queue and the open-run FIFOs are
+   then flushed, together with every state not yet on ``tx_gate_state_o``,
+   so the gates and the hold request stay as they are on the wire and no
+   later entry of the old queue reaches it. ``RESTARTING`` is set, so no
+   frame starts, and every open time reads 0. The gate view's ``restarted``
+   pulses once, and selection abandons a suspended preemptable frame on it.
 2. A config change that is being checked or computed finishes first, and no
    new one starts until the restart ends.
 3. The reference is the new ``ptp_time_i`` plus ``EGRESS_LATENCY`` plus
-   13 ns. If a change is pending and the reference is at or after its CCT,
+   15 ns. If a change is pending and the reference is at or after its CCT,
    the new list starts at once. Otherwise the running list is restarted and
    the pending change stays, with the same CCT.
 4. The calculator returns the cycle start at or before the reference (the
@@ -509,7 +529,9 @@ list has been started. The restart goes as follows:
    config change check recorded, and reads the entries of the one pass that
    holds the reference.
 6. The entry in force is applied at once and the following entries at their
-   times. ``RESTARTING`` clears eight cycles after the first entry is
+   times. The entry in force waits up to eight cycles for its successor to be
+   queued, and when the successor is due as well by then, only the successor
+   is shown. ``RESTARTING`` clears eight cycles after the first entry is
    applied.
 
 When the new list starts at once, the banks swap and ``CONFIG_CHANGED`` is
@@ -558,8 +580,12 @@ across config changes. Entries passed by a time step follow the rule of
 "Time steps".
 
 Internally the apply stage compares event times with ``ptp_time_i`` plus the
-egress latency plus 13 ns (seven cycles, rounded down). Events that fall due
-together are applied one per cycle in order, never merged or reordered.
+egress latency plus 15 ns (eight cycles, rounded down). Events that fall due
+together in even time are applied and shown one per cycle in order, never
+merged or reordered. Each state then passes a view stage and a lead stage on
+its way to the wire. During a catch-up the lead stage lets a state go only
+once ``ptp_time_i`` has reached its wire time less 3 ns, the whole ns by
+which the port's time leads the scheduler's when the state shows.
 
 Open time
 ^^^^^^^^^
