@@ -894,6 +894,7 @@ task automatic gcl_step_at_change(input int phase, inout longint from_ns, output
   int unsigned landings;
   logic [31:0] status;
   bit restart_seen;
+  int taken_back;
   string label;
 
   label   = $sformatf("step_wire_%s_phase%0d", gcl_speed_text(gcl_speed), phase);
@@ -961,14 +962,28 @@ task automatic gcl_step_at_change(input int phase, inout longint from_ns, output
   gcl_unstep(step_cycle, GclWireStepNs);
   gcl_check_timing({label, "_before"}, from_ns, (phase > 0) ? target + 30 : target - 30);
 
-  // The change in flight
+  // The change in flight. One that left for the wire on the time before the
+  // step shows in the cycle after the step's first sample, because the
+  // scheduler sees the time a cycle late, and is taken back in the next
+  // cycle. That pair counts as dropped.
   landed   = 1'b0;
   landings = 0;
+  taken_back = -1;
+  foreach (gcl_changes[i]) begin
+    if (i + 1 < gcl_changes.size() && gcl_changes[i].cycle == step_cycle + 1 &&
+        gcl_changes[i].gates === state_target && gcl_changes[i+1].cycle == step_cycle + 2 &&
+        gcl_changes[i+1].gates === state_before)
+      taken_back = i;
+  end
+  if (taken_back >= 0)
+    $display("gcl: %s: gates %02h shown in cycle 1 after the step and taken back", label,
+             state_target);
   foreach (gcl_changes[i]) begin
     int deviation;
     if (gcl_changes[i].cycle < step_cycle - 20 || gcl_changes[i].cycle > step_cycle +
         GclWireSettleCycles || gcl_changes[i].ns < target - 30 - GclEdgeNs)
       continue;
+    if (taken_back >= 0 && (i == taken_back || i == taken_back + 1)) continue;
     landings++;
     if (gcl_changes[i].gates !== state_target) begin
       tb_fail($sformatf(
