@@ -610,19 +610,35 @@ Gate schedule across time steps
 Every sample of ``ptp_time_i`` that does not follow the one before by 1 or
 2 ns starts a catch-up in the gate list scheduler, as the specification's
 Time steps section gives. Steps above ``STEP_THRESHOLD`` restart the list and
-have their own tests (``gcl_time_step_*``). The tests here cover forward
-steps below it.
+have their own tests (``gcl_time_step_*``). The tests here cover steps below
+it, and restarts as far as the scheduler sees them.
 
-The scheduler's unit testbench ends every seed with three step epochs, one
-at each speed. The time base jumps forward by a few nanoseconds, by up to
-1 us, to just past the next queued event, or by 1 to 12 us, and now and
-then a second step follows 2 to 9 cycles after the first. A step never
-passes an event that the walker has not yet handed to the queue. The model
-expects the *k*-th event passed by a step on the wire by cycle *k* + 1 after
-it, in order and never ahead of the events of an earlier step, and checks
-the open times against their bounds from the second cycle after the step.
-A seed fails if no step passed an event or no open time was checked in the
-12 cycles after a step.
+The scheduler's unit testbench starts every seed with directed cases:
+
+* Backward steps of 200, 550 and 900 ns land 1 to 7 cycles before an entry of
+  a list of 3000-ns entries, at egress latencies of 0, 400 and 2047 ns. The
+  entry must change the wire at its time on the new time base or up to two
+  cycles later. When the step lands one cycle before the entry, the entry
+  may show in the one cycle after the step.
+* Restarts after steps of −0.3 and −1.25 ms flush the queue 4 cycles after
+  the step and hand over the entry in force 100 cycles later. No state of the
+  old queue may reach the wire. In a third restart the successor of the entry
+  in force is due as well, and the entry in force must not be shown.
+* Forward steps from 60 ns before a cycle start to 70 ns before entry
+  *k* + 1 of eight 100-ns entries must show entry *k* by cycle 2, for *k* = 1
+  to 7, at egress latency 0 and one other.
+
+Every seed ends with three step epochs, one at each speed. The time base
+jumps forward by a few nanoseconds, by up to 1 us, to just past the next
+queued event, or by 1 to 12 us, and now and then a second step follows 2 to
+9 cycles after the first. A step never passes an event that the walker has
+not yet handed to the queue. The model lets the wire leave out any entry
+whose successor is due. It expects the state in force on the wire by cycle 2
+when it and its successor were among the eight slots at the step, and by
+cycle *n* + 10 when it lay *n* entries past them, and it checks the open times
+against their bounds from the second cycle after the step. The log gives the
+latest cycle seen in either case. A seed fails if no step passed an event or
+no open time was checked in the 12 cycles after a step.
 
 The top-level tests are in ``dv/tests/list_gcl.txt``:
 
