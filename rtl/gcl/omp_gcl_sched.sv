@@ -135,8 +135,9 @@ module omp_gcl_sched
   // Catch-up after an uneven time sample. The next sample is expected 1 or 2
   // ns on, formed a cycle ahead so that the test is two equality compares and
   // the short path can act in the cycle the new time is first seen. The
-  // catch-up lasts until the open side's last sample from before the step or
-  // before the last event put on the wire at once has left it.
+  // catch-up lasts until the open side's last sample from before the step, or
+  // from before the last cycle in which the queue held a state back, put one
+  // on the wire at once or applied one without showing it, has left it.
   localparam int unsigned CatchUpCycles = OpenDepth - InputStages - 1;
   localparam int unsigned CatchCountWidth = $clog2(CatchUpCycles + 1);
 

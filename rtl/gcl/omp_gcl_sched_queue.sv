@@ -1,13 +1,12 @@
 // Event queue and apply stage of the gate list scheduler
 //
 // Events wait in a register file and the next eight are prefetched into
-// flops, each with its wire time. The head is applied when PTP time plus
-// egress latency plus the lookahead reaches it, and its state goes through
-// the view and lead stages to the wire, where it waits while PTP time is
-// short of its wire time, so a backward step holds it and the states behind
-// it. A prefetched entry that is already due on the wire, whose successor is
-// not, goes to the view and the wire at once, and the entries before it are
-// applied one a cycle without being shown.
+// flops with their wire times. The head is applied when PTP time plus egress
+// latency plus the lookahead reaches it, and its state goes through the view
+// and lead stages to the wire, where after a time step it waits for its wire
+// time. During a catch-up the last prefetched entry that is already due goes
+// to the view and the wire at once, and the ones before it are applied
+// without being shown.
 module omp_gcl_sched_queue
   import omp_pkg::*;
 #(
