@@ -470,13 +470,8 @@ showed one at once or applied one without showing it, if that is later. With
 
 After a backward step the states that the scheduler had already taken from
 the queue wait in order until the new time reaches them, so every entry
-changes ``tx_gate_state_o`` at its time on the new time base, as "Apply
-timing" gives. The scheduler sees the time one cycle after the port does, so
-there is one exception. An entry that the old time base put on
-``tx_gate_state_o`` in cycle 1 shows there in cycle 1 only, is taken back in
-cycle 2, and comes again at its time. For example, with entries 0x0F and 0xF0
-and a step of 900 ns back in the cycle before 0xF0 is due, the gates show
-0xF0 in cycle 1, 0x0F from cycle 2, and 0xF0 again about 480 cycles later.
+changes ``tx_gate_state_o`` at its time on the new time base, with the one
+exception that "Apply timing" gives.
 
 A forward step passes the entries whose time now lies behind
 ``ptp_time_i``. An entry whose successor is due as well has no time left on
@@ -493,10 +488,11 @@ the next eight entries of the queue in flops.
   *n* + 10. For example, a state in force ten entries past the eight came in
   cycle 15.
 * Entries that the walker had not yet queued when the step passed them come
-  at the walker's pace and are each shown as they arrive. The first reaches
-  ``tx_gate_state_o`` 15 cycles after cycle 0, also when queued entries came
-  before it, and the rest follow one every two cycles. This needs a step
-  larger than the queue's horizon, so a raised ``STEP_THRESHOLD``.
+  at the walker's pace, and each is shown as it arrives, also when its
+  successor is due. The first of them reaches ``tx_gate_state_o`` in cycle
+  15, also when queued entries came before it, and each further one two
+  cycles after the one before. This needs a step larger than the queue's
+  horizon, so a raised ``STEP_THRESHOLD``.
 * While a config change cuts the queue at a cycle start, no entry is read,
   so a state in force beyond the eight waits until the cut is done.
 
@@ -575,9 +571,19 @@ Apply timing
 
 An entry scheduled at time *S* changes ``tx_gate_state_o`` at the first cycle
 whose ``ptp_time_i`` is at or after *S* − ``EGRESS_LATENCY``, or at most two
-cycles later. The same holds for hold and release inside the block, and
-across config changes. Entries passed by a time step follow the rule of
-"Time steps".
+cycles later. The same holds for hold and release inside the block, across
+config changes and after a backward time step. Entries passed by a forward
+step follow the rule of "Time steps".
+
+The scheduler sees ``ptp_time_i`` one cycle after the port does, and in even
+time a state leaves for the wire one cycle before it shows. So when a
+backward step first shows in the cycle before an entry's change (cycle 0 in
+"Time steps"), that change has left on the old time base. It shows on
+``tx_gate_state_o`` in cycle 1 for that one cycle, the gates go back to the
+state before it in cycle 2, and the entry changes them again at its time on
+the new time base. For example, with entries 0x0F and 0xF0 and a step of
+900 ns back in the cycle before 0xF0 is due, the gates show 0xF0 in cycle 1,
+0x0F from cycle 2, and 0xF0 again about 480 cycles later.
 
 Internally the apply stage compares event times with ``ptp_time_i`` plus the
 egress latency plus 15 ns (eight cycles, rounded down). Events that fall due
