@@ -485,8 +485,8 @@ the next eight entries of the queue in flops.
 * When the state in force lies *n* entries past those held at the step, the
   passed entries are read from the queue one a cycle and applied without
   being shown, and the state in force reaches ``tx_gate_state_o`` by cycle
-  *n* + 10. For example, a state in force ten entries past the eight came in
-  cycle 15.
+  *n* + 10. For example, a state in force seven entries past the eight came
+  in cycle 12.
 * Entries that the walker had not yet queued when the step passed them come
   at the walker's pace, and each is shown as it arrives, also when its
   successor is due. The first of them reaches ``tx_gate_state_o`` in cycle
