@@ -129,6 +129,7 @@ module omp_tsn_port
 
   // Sequence generation ahead of the queues
   fab_tx_req_t eq_fab_req;
+  logic        eq_fab_len_carry;
   fab_tx_rsp_t eq_fab_rsp;
 
   omp_frer_gen #(
@@ -136,14 +137,15 @@ module omp_tsn_port
       .fab_req_t(fab_tx_req_t),
       .fab_rsp_t(fab_tx_rsp_t)
   ) u_frer_gen (
-      .clk_i    (clk),
-      .rst_ni   (rst_core_n),
-      .fab_req_i(fab_tx_req_i),
-      .fab_rsp_o(fab_tx_rsp_o),
-      .eq_req_o (eq_fab_req),
-      .eq_rsp_i (eq_fab_rsp),
-      .tbl_req_i(tbl_req[WinFrerGen]),
-      .tbl_rsp_o(tbl_rsp[WinFrerGen])
+      .clk_i         (clk),
+      .rst_ni        (rst_core_n),
+      .fab_req_i     (fab_tx_req_i),
+      .fab_rsp_o     (fab_tx_rsp_o),
+      .eq_req_o      (eq_fab_req),
+      .eq_len_carry_o(eq_fab_len_carry),
+      .eq_rsp_i      (eq_fab_rsp),
+      .tbl_req_i     (tbl_req[WinFrerGen]),
+      .tbl_rsp_o     (tbl_rsp[WinFrerGen])
   );
 
   // Egress queues
@@ -157,16 +159,17 @@ module omp_tsn_port
       .fab_req_t(fab_tx_req_t),
       .fab_rsp_t(fab_tx_rsp_t)
   ) u_eq_mgr (
-      .clk_i     (clk),
-      .rst_ni    (rst_core_n),
-      .ctrl_i    (eq_ctrl),
-      .fab_req_i (eq_fab_req),
-      .fab_rsp_o (eq_fab_rsp),
-      .head_o    (heads),
-      .start_i   (starts),
-      .chan_o    (chans),
-      .chan_ctl_i(chan_ctls),
-      .evt_o     (eq_evt)
+      .clk_i          (clk),
+      .rst_ni         (rst_core_n),
+      .ctrl_i         (eq_ctrl),
+      .fab_req_i      (eq_fab_req),
+      .fab_len_carry_i(eq_fab_len_carry),
+      .fab_rsp_o      (eq_fab_rsp),
+      .head_o         (heads),
+      .start_i        (starts),
+      .chan_o         (chans),
+      .chan_ctl_i     (chan_ctls),
+      .evt_o          (eq_evt)
   );
 
   // Transmission selection

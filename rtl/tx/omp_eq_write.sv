@@ -22,6 +22,7 @@ module omp_eq_write
     input  logic        [     NumClasses-1:0]                ct_enable_i,
     input  logic                                             run_i,
     input  fab_req_t                                         fab_req_i,
+    input  logic                                             len_carry_i,
     output logic                                             ready_o,
     input  logic        [     NumClasses-1:0][FillWidth-1:0] free_lines_i,
     input  logic        [     NumClasses-1:0]                desc_avail_i,
@@ -95,7 +96,7 @@ module omp_eq_write
     stage_in.error       = fab_req_i.error;
     stage_in.tc          = fab_req_i.tc;
     stage_in.cut_through = fab_req_i.ct_eligible && ct_enable_i[fab_req_i.tc];
-    stage_in.len_over    = fab_req_i.len_valid && (fab_req_i.len > class_sdu);
+    stage_in.len_over    = fab_req_i.len_valid && (len_carry_i || fab_req_i.len > class_sdu);
     stage_in.limit       = frame_limit;
     stage_in.need        = FillWidth'(limit_lines);
   end

@@ -19,6 +19,7 @@ module omp_frer_gen
     input  fab_req_t     fab_req_i,
     output fab_rsp_t     fab_rsp_o,
     output fab_req_t     eq_req_o,
+    output logic         eq_len_carry_o,
     input  fab_rsp_t     eq_rsp_i,
     input  omp_tbl_req_t tbl_req_i,
     output omp_tbl_rsp_t tbl_rsp_o
@@ -51,6 +52,7 @@ module omp_frer_gen
   end
 
   fab_req_t                    out_q;
+  logic                        len_carry_q;
   logic     [WordIdxWidth-1:0] word_q;
   logic                        gen_q;
   logic     [   FuncWidth-1:0] func_q;
@@ -74,6 +76,7 @@ module omp_frer_gen
   logic                        take;
   logic                        insert;
   logic                        tagged_len;
+  logic     [      LenWidth:0] len_with_tag;
   logic     [    SeqWidth-1:0] seq_now;
   logic                        src_valid;
   logic     [            31:0] src_data;
@@ -81,6 +84,7 @@ module omp_frer_gen
   logic                        src_last;
   logic                        src_error;
   fab_req_t                    out_d;
+  logic                        len_carry_d;
 
   // Function index in range
   if (NumFunctions == 2 ** SeqGenWidth) begin : g_func_all
@@ -110,6 +114,11 @@ module omp_frer_gen
       fab_req_i.len >= MinTaggedLen;
   assign seq_now = seq_q[func_q];
 
+  // A stated len of 2042 or more no longer fits in len once the tag is
+  // counted. The carry goes out beside len, so that the queues see the whole
+  // length and drop the frame for its size rather than judge room on 0 to 5.
+  assign len_with_tag = {1'b0, fab_req_i.len} + (LenWidth + 1)'(RtagBytes);
+
   // Word entering the realignment register
   assign src_valid = tag_tail_q || take;
   assign src_data = tag_tail_q ? stash_data_q : fab_req_i.data;
@@ -121,6 +130,7 @@ module omp_frer_gen
   always_comb begin
     out_d = fab_req_i;
     out_d.valid = take;
+    len_carry_d = 1'b0;
     if (flush_q) begin
       out_d.valid = 1'b1;
       out_d.data  = {16'h0000, hold_q};
@@ -147,7 +157,8 @@ module omp_frer_gen
         out_d.error = 1'b0;
       end
     end else if (fab_req_i.first && tagged_len) begin
-      out_d.len = fab_req_i.len + LenWidth'(RtagBytes);
+      out_d.len   = len_with_tag[LenWidth-1:0];
+      len_carry_d = len_with_tag[LenWidth];
     end
   end
 
@@ -155,6 +166,7 @@ module omp_frer_gen
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_q         <= '0;
+      len_carry_q   <= 1'b0;
       word_q        <= '0;
       gen_q         <= 1'b0;
       func_q        <= '0;
@@ -171,9 +183,10 @@ module omp_frer_gen
       flush_error_q <= 1'b0;
     end else begin
       if (advance) begin
-        out_q      <= out_d;
-        tag_tail_q <= 1'b0;
-        flush_q    <= 1'b0;
+        out_q       <= out_d;
+        len_carry_q <= len_carry_d;
+        tag_tail_q  <= 1'b0;
+        flush_q     <= 1'b0;
 
         // Realignment
         if (shift_q && src_valid) begin
@@ -214,6 +227,7 @@ module omp_frer_gen
   end
 
   assign eq_req_o = out_q;
+  assign eq_len_carry_o = len_carry_q;
 
   // Table port. The request is decoded into flops first and acts in the next
   // cycle, at the edge that raises ready. A frame takes its number when its
@@ -283,7 +297,8 @@ module omp_frer_gen
   logic [31:0] in_words_q, extra_words_q, out_words_q;
   logic in_frame_q, out_frame_q;
   logic [15:0] in_bytes_q, out_bytes_q, expect_bytes_q;
-  logic [LenWidth-1:0] in_len_q, out_len_q, expect_len_q;
+  logic [LenWidth-1:0] in_len_q;
+  logic [LenWidth:0] out_len_q, expect_len_q;
   logic in_len_valid_q, expect_len_valid_q;
   logic [15:0] in_bytes_now, out_bytes_now;
 
@@ -318,8 +333,8 @@ module omp_frer_gen
         end
         if (fab_req_i.last) begin
           expect_bytes_q <= in_bytes_now + (shift_q || insert ? 16'(RtagBytes) : 16'd0);
-          expect_len_q       <= (fab_req_i.first ? fab_req_i.len : in_len_q) +
-              (shift_q || insert ? LenWidth'(RtagBytes) : '0);
+          expect_len_q       <= {1'b0, fab_req_i.first ? fab_req_i.len : in_len_q} +
+              (shift_q || insert ? (LenWidth + 1)'(RtagBytes) : '0);
           expect_len_valid_q <= fab_req_i.first ?
               fab_req_i.len_valid && 16'(fab_req_i.len) == in_bytes_now :
               in_len_valid_q && 16'(in_len_q) == in_bytes_now;
@@ -333,7 +348,7 @@ module omp_frer_gen
         out_frame_q <= !eq_req_o.last;
         out_bytes_q <= out_bytes_now;
         if (eq_req_o.first) begin
-          out_len_q <= eq_req_o.len;
+          out_len_q <= {eq_len_carry_o, eq_req_o.len};
         end
       end
     end
@@ -370,7 +385,7 @@ module omp_frer_gen
   frame_len_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       eq_req_o.valid && eq_req_o.last && expect_len_valid_q |->
-      (eq_req_o.first ? eq_req_o.len : out_len_q) == expect_len_q);
+      (eq_req_o.first ? {eq_len_carry_o, eq_req_o.len} : out_len_q) == expect_len_q);
   tag_only_mid_frame_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       insert |-> in_frame_q && (word_q == WordType || word_q == WordInner));

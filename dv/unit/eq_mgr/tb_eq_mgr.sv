@@ -6,6 +6,7 @@ module tb_eq_mgr;
   localparam int unsigned WatchdogCycles = 10_000_000;
   localparam int unsigned SettleCycles = 40;
   localparam int unsigned MacSduBytes = 1524;
+  localparam int unsigned LenCarryBytes = 2048;
 
   // Frame kinds by what the queue manager must do with them
   typedef enum int {
@@ -27,6 +28,7 @@ module tb_eq_mgr;
     int unsigned len;
     bit len_valid;
     int unsigned len_field;
+    bit len_carry;
     bit error;
     bit ct_eligible;
     bit ct;
@@ -75,6 +77,7 @@ module tb_eq_mgr;
   // DUT
   omp_eq_ctrl_t ctrl;
   omp_fab_tx_req_t fab_req;
+  logic fab_len_carry;
   omp_fab_tx_rsp_t fab_rsp;
   omp_head_t [NumClasses-1:0] heads;
   omp_start_t [NumMacs-1:0] starts;
@@ -87,16 +90,17 @@ module tb_eq_mgr;
       .fab_req_t(omp_fab_tx_req_t),
       .fab_rsp_t(omp_fab_tx_rsp_t)
   ) u_dut (
-      .clk_i     (clk),
-      .rst_ni    (rst_n),
-      .ctrl_i    (ctrl),
-      .fab_req_i (fab_req),
-      .fab_rsp_o (fab_rsp),
-      .head_o    (heads),
-      .start_i   (starts),
-      .chan_o    (chans),
-      .chan_ctl_i(chan_ctls),
-      .evt_o     (evt)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .ctrl_i         (ctrl),
+      .fab_req_i      (fab_req),
+      .fab_len_carry_i(fab_len_carry),
+      .fab_rsp_o      (fab_rsp),
+      .head_o         (heads),
+      .start_i        (starts),
+      .chan_o         (chans),
+      .chan_ctl_i     (chan_ctls),
+      .evt_o          (evt)
   );
 
   // Test knobs, changed by the phases
@@ -113,6 +117,7 @@ module tb_eq_mgr;
   int unsigned error_pct;
   int unsigned lenvalid_pct;
   int unsigned liar_pct;
+  int unsigned carry_pct;
   int unsigned ct_pct;
   int unsigned len_min;
   int unsigned len_max;
@@ -192,6 +197,13 @@ module tb_eq_mgr;
     end
     f.len_valid = $urandom_range(99) < lenvalid_pct;
     f.len_field = f.len;
+    // Tagged length of 2048 to 2053 bytes, stated as the carry and 0 to 5
+    if ($urandom_range(99) < carry_pct) begin
+      f.len = $urandom_range(LenCarryBytes, LenCarryBytes + 5);
+      f.len_valid = 1'b1;
+      f.len_carry = 1'b1;
+      f.len_field = f.len - LenCarryBytes;
+    end
     if (f.len_valid && $urandom_range(99) < liar_pct) begin
       // Longer than the fabric said, or shorter
       if ($urandom_range(1) && f.len > 8) f.len_field = f.len - $urandom_range(1, 8);
@@ -215,7 +227,7 @@ module tb_eq_mgr;
     f.enable_at_first = ctrl.enable;
     f.size = ctrl.size[f.cls];
     f.limit = f.len_valid ? f.len_field : sdu;
-    if (f.len_valid && f.len_field > sdu) begin
+    if (f.len_valid && (f.len_carry || f.len_field > sdu)) begin
       f.kind = KindSduKnown;
     end else if (f.len > f.limit) begin
       f.kind = KindOver;
@@ -249,6 +261,7 @@ module tb_eq_mgr;
   // Drive at the falling edge from what the DUT shows after the rising edge
   task automatic fabric_step();
     fab_req = '0;
+    fab_len_carry = 1'b0;
     if (!fabric_on && tx_frame == null) return;
     if (tx_frame == null) begin
       int unsigned c;
@@ -274,9 +287,11 @@ module tb_eq_mgr;
     for (int b = 0; b < 4; b++) begin
       if (4 * tx_word + b < tx_frame.len) fab_req.data[8*b+:8] = tx_frame.data[4*tx_word+b];
     end
+    fab_len_carry = tx_frame.len_carry;
     if (!fab_req.first) begin
       fab_req.tc  = TcWidth'($urandom);
       fab_req.len = LenWidth'($urandom);
+      fab_len_carry = 1'($urandom);
     end
   endtask
 
@@ -682,6 +697,7 @@ module tb_eq_mgr;
   always @(negedge clk) begin
     if (in_reset) begin
       fab_req = '0;
+      fab_len_carry = 1'b0;
       starts = '0;
       chan_ctls = '0;
     end else begin
@@ -756,6 +772,7 @@ module tb_eq_mgr;
     error_pct = 5;
     lenvalid_pct = 50;
     liar_pct = 3;
+    carry_pct = 0;
     ct_pct = 60;
     len_min = 1;
     len_max = 1524;
@@ -891,6 +908,48 @@ module tb_eq_mgr;
     hold_class = '0;
     drain("stated lengths of 256 lines");
     ctrl.max_sdu[cls] = 11'd1524;
+  endtask
+
+  // Tagged lengths past 2047 bytes on an express cut-through class with
+  // Q_MAX_SDU 2047. Frames of 256 lines that fit fill the queue, first while
+  // the class is held and then while it flows, and every long frame must
+  // count as DROP_SDU however full the queue is.
+  task automatic phase_len_carry();
+    int unsigned cls = 7;
+    int unsigned first_id;
+    for (int round = 0; round < 2; round++) begin
+      default_knobs();
+      send_class = '0;
+      send_class[cls] = 1'b1;
+      hold_class[cls] = round == 0;
+      ctrl.max_sdu[cls] = 11'd2047;
+      ctrl.ct_enable = '0;
+      ctrl.ct_enable[cls] = 1'b1;
+      ctrl.ct_threshold = 8'($urandom_range(0, 8));
+      error_pct = 0;
+      liar_pct = 0;
+      ct_pct = 100;
+      flush_pct = 0;
+      dry_flush_pct = 0;
+      gap_pct = 0;
+      frame_gap_max = 0;
+      take_pct[MacExpress] = 100;
+      lenvalid_pct = 100;
+      len_min = 2041;
+      len_max = 2047;
+      carry_pct = 50;
+      first_id = next_id;
+      while (next_id - first_id < 48) run_cycles(1);
+      fabric_on = 1'b0;
+      while (tx_frame != null) run_cycles(1);
+      run_cycles(40);
+      hold_class = '0;
+      drain(round == 0 ? "tagged lengths past 2047, held" : "tagged lengths past 2047, flowing");
+    end
+    ctrl.max_sdu[cls] = 11'd1524;
+    ctrl.ct_enable = '0;
+    ctrl.ct_threshold = 8'd8;
+    carry_pct = 0;
   endtask
 
   // Q_MAX_SDU 0 leaves the MAC's largest SDU as the limit
@@ -1110,6 +1169,7 @@ module tb_eq_mgr;
     repeat (4) phase_full_queue();
     repeat (4) phase_sdu();
     repeat (4) phase_sdu_full_lines();
+    repeat (4) phase_len_carry();
     repeat (2) phase_sdu_zero();
     repeat (6) phase_cut_through();
     repeat (6) phase_enable_toggle();

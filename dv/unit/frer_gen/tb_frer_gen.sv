@@ -12,6 +12,9 @@ module tb_frer_gen;
   localparam int unsigned BurstBytes = 60;
   localparam int unsigned WrapFrames = 65536 + 4;
   localparam int unsigned WrapFunction = 9;
+  localparam int unsigned LongFrames = 120;
+  localparam int unsigned LongMinBytes = 2036;
+  localparam int unsigned LenMaxBytes = 2047;
   localparam int unsigned NumResets = 4;
   localparam int unsigned WatchdogCycles = 2_000_000;
   localparam int unsigned MaxFrameBytes = 1522;
@@ -24,7 +27,8 @@ module tb_frer_gen;
     ModeRandom,
     ModePlain,
     ModeBurst,
-    ModeWrap
+    ModeWrap,
+    ModeLong
   } mode_e;
 
   class frame_c;
@@ -54,6 +58,7 @@ module tb_frer_gen;
   omp_fab_tx_req_t fab_req;
   omp_fab_tx_rsp_t fab_rsp;
   omp_fab_tx_req_t eq_req;
+  logic eq_len_carry;
   omp_fab_tx_rsp_t eq_rsp;
   omp_tbl_req_t tbl_req;
   omp_tbl_rsp_t tbl_rsp;
@@ -64,14 +69,15 @@ module tb_frer_gen;
   end
 
   omp_frer_gen u_dut (
-      .clk_i    (clk),
-      .rst_ni   (rst_n),
-      .fab_req_i(fab_req),
-      .fab_rsp_o(fab_rsp),
-      .eq_req_o (eq_req),
-      .eq_rsp_i (eq_rsp),
-      .tbl_req_i(tbl_req),
-      .tbl_rsp_o(tbl_rsp)
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .fab_req_i     (fab_req),
+      .fab_rsp_o     (fab_rsp),
+      .eq_req_o      (eq_req),
+      .eq_len_carry_o(eq_len_carry),
+      .eq_rsp_i      (eq_rsp),
+      .tbl_req_i     (tbl_req),
+      .tbl_rsp_o     (tbl_rsp)
   );
 
   int unsigned errors;
@@ -86,6 +92,7 @@ module tb_frer_gen;
   frame_c expect_q[$];
   byte unsigned out_bytes[$];
   omp_fab_tx_req_t out_head;
+  logic out_head_carry;
 
   // Stimulus state
   mode_e mode;
@@ -108,6 +115,7 @@ module tb_frer_gen;
   bit fab_fire;
   bit eq_fire;
   omp_fab_tx_req_t eq_word;
+  logic eq_word_carry;
 
   // Measurements
   int unsigned stalls;
@@ -131,6 +139,7 @@ module tb_frer_gen;
   int unsigned cov_table_read;
   int unsigned cov_len_valid_tagged;
   int unsigned cov_max_frame;
+  int unsigned cov_len_carry;
 
   function automatic int unsigned frame_words(frame_c f);
     return (f.data.size() + 3) / 4;
@@ -144,6 +153,7 @@ module tb_frer_gen;
       ModePlain: len = $urandom_range(1, 200);
       ModeBurst: len = BurstBytes;
       ModeWrap:  len = MinTaggedBytes;
+      ModeLong:  len = $urandom_range(LongMinBytes, LenMaxBytes);
       default: begin
         if (pick < 30) len = $urandom_range(1, 24);
         else if (pick < 45) len = 60;
@@ -169,11 +179,11 @@ module tb_frer_gen;
     f.ctag = len >= 14 && f.data[12] == 8'h81 && f.data[13] == 8'h00;
 
     // Metadata
-    f.gen = (mode == ModeBurst || mode == ModeWrap) ? 1'b1 :
+    f.gen = (mode == ModeBurst || mode == ModeWrap || mode == ModeLong) ? 1'b1 :
         (mode == ModePlain) ? 1'b0 : ($urandom_range(99) < 60);
     f.func = (mode == ModeWrap) ? SeqGenWidth'(WrapFunction) : ($urandom_range(99) < 70) ?
         SeqGenWidth'($urandom_range(0, 3)) : SeqGenWidth'($urandom_range(0, NumFunctions - 1));
-    f.len_valid = $urandom_range(99) < 80;
+    f.len_valid = (mode == ModeLong) || $urandom_range(99) < 80;
     f.tc = TcWidth'($urandom);
     f.ct_eligible = 1'($urandom);
     f.error = (mode == ModeRandom) && ($urandom_range(99) < 10);
@@ -282,11 +292,12 @@ module tb_frer_gen;
   endtask
 
   // A word left for the queue manager
-  task automatic output_word_taken(omp_fab_tx_req_t word);
+  task automatic output_word_taken(omp_fab_tx_req_t word, logic carry);
     int unsigned n = word.last ? int'(word.bytes) : 4;
     if (out_bytes.size() == 0) begin
       if (!word.first) fail("frame starts without first");
       out_head = word;
+      out_head_carry = carry;
     end else if (word.first) begin
       fail("first inside a frame");
     end
@@ -329,9 +340,12 @@ module tb_frer_gen;
             || out_head.seq_gen_idx !== f.func) begin
           fail("metadata changed");
         end
-        if (f.len_valid && out_head.len !== LenWidth'(want.size())) begin
-          fail($sformatf("len %0d, expected %0d", out_head.len, want.size()));
+        // A tagged length past 2047 bytes shows in the carry beside len
+        if (f.len_valid && {out_head_carry, out_head.len} !== (LenWidth + 1)'(want.size())) begin
+          fail($sformatf(
+               "len %0d with carry %0d, expected %0d", out_head.len, out_head_carry, want.size()));
         end
+        if (f.len_valid && want.size() > LenMaxBytes) cov_len_carry++;
       end
       out_bytes.delete();
     end
@@ -418,7 +432,7 @@ module tb_frer_gen;
       model_seq[clear_func] = '0;
       cov_sw_reset++;
     end
-    if (eq_fire) output_word_taken(eq_word);
+    if (eq_fire) output_word_taken(eq_word, eq_word_carry);
 
     // Reset in mid-traffic
     if (resets_left > 0 && mode == ModeRandom && frames_left < RandomFrames - 100) begin
@@ -487,6 +501,7 @@ module tb_frer_gen;
     fab_fire = fab_req.valid && fab_rsp.ready;
     eq_fire  = eq_req.valid && eq_rsp.ready;
     eq_word  = eq_req;
+    eq_word_carry = eq_len_carry;
     if (fab_req.valid && !fab_rsp.ready && eq_rsp.ready && released_cycles > 0) stalls++;
     if (fab_rsp.room !== eq_rsp.room) fail("room not passed through");
     if (!eq_rsp.ready && fab_rsp.ready) fail("ready while the queue side is not ready");
@@ -571,18 +586,24 @@ module tb_frer_gen;
     run_phase(ModeWrap, WrapFrames);
     read_all();
 
+    // Stated lengths of 2036 to 2047 bytes, of which 2042 and up pass 2047 with the tag
+    gap_pct   = 10;
+    ready_pct = 80;
+    run_phase(ModeLong, LongFrames);
+
     $display("tags after SA %0d after C-tag %0d, short %0d, near C-tag %0d, end word %0d",
              cov_tag_sa, cov_tag_ctag, cov_short_gen, cov_near_ctag, cov_flush);
     $display("tag in last word %0d, tagged with error %0d, with len %0d, longest %0d",
              cov_tag_last_word, cov_error_tagged, cov_len_valid_tagged, cov_max_frame);
     $display("wraps %0d, software resets %0d, same cycle %0d, resets in frame %0d", cov_wrap,
              cov_sw_reset, cov_same_cycle, cov_reset_mid_frame);
-    $display("table reads %0d, undecoded %0d", cov_table_read, cov_table_error);
+    $display("table reads %0d, undecoded %0d, tagged lengths past 2047 %0d", cov_table_read,
+             cov_table_error, cov_len_carry);
     if (cov_tag_sa == 0 || cov_tag_ctag == 0 || cov_short_gen == 0 || cov_near_ctag == 0
         || cov_flush == 0 || cov_tag_last_word == 0 || cov_error_tagged == 0 || cov_wrap == 0
         || cov_sw_reset == 0 || cov_same_cycle == 0 || cov_reset_mid_frame == 0
         || cov_table_read == 0 || cov_table_error == 0 || cov_len_valid_tagged == 0
-        || cov_max_frame == 0) begin
+        || cov_max_frame == 0 || cov_len_carry == 0) begin
       fail("a case was not reached");
     end
     if (errors != 0) $fatal(1, "%0d errors", errors);
