@@ -109,15 +109,20 @@ A store-and-forward frame whose last word carries ``error`` is dropped
 
 A frame cuts through when its class is express, ``CT_ENABLE`` is set for the
 class and the fabric marks it ``ct_eligible``. It is ready once
-``CT_THRESHOLD`` words are buffered, or at its end if that comes first. The
-guard band uses the fabric's length when given, and ``Q_MAX_SDU`` otherwise. A
-cut-through frame that runs dry on the wire ends with ``/E/`` and is counted
-as ``UNDERRUN``. One whose last word carries ``error`` ends with ``/E/`` in
-place of its FCS and is counted as ``CT_ERROR``. If the error arrives before
-the frame has started, it is dropped as a store-and-forward frame would be.
-A frame that ran dry still has its remaining words taken and checked, so it
-also counts in ``DROP_SDU`` when they run past its limit, and one frame can
-count in both. An error flag on its last word is not counted again.
+``CT_THRESHOLD`` words are buffered in whole lines and at least two lines are
+written, or at its end if that comes first. A cut-through frame's reader stays
+one whole line behind its writer, so its first word can be read only once the
+second line is written. For example, a ``CT_THRESHOLD`` of 0 to 4 words makes
+an open frame ready when its fourth word is written, and one of 5 when its
+sixth word is. The guard band uses the fabric's length when given, and
+``Q_MAX_SDU`` otherwise. A cut-through frame that runs dry on the wire ends
+with ``/E/`` and is counted as ``UNDERRUN``. One whose last word carries
+``error`` ends with ``/E/`` in place of its FCS and is counted as
+``CT_ERROR``. If the error arrives before the frame has started, it is dropped
+as a store-and-forward frame would be. A frame that ran dry still has its
+remaining words taken and checked, so it also counts in ``DROP_SDU`` when they
+run past its limit, and one frame can count in both. An error flag on its last
+word is not counted again.
 
 Frames of one class leave in the order they were admitted.
 A class offers its next frame only once the frame before it has left its read
@@ -157,8 +162,7 @@ word was taken in the cycle before the first access cycle is still admitted
 and then counts as ``DROP_ROOM``, like every later frame.
 
 The two read channels share one line read every other cycle. The channel
-holding fewer prefetched lines goes first, the express channel on a tie. A
-cut-through frame's reader stays one whole line behind its writer.
+holding fewer prefetched lines goes first, the express channel on a tie.
 
 Selection
 ~~~~~~~~~

@@ -35,6 +35,7 @@ module omp_eq_mgr
   localparam int unsigned LinesPerSlotLog2 = 3;
   localparam int unsigned PrefetchLines = 4;
   localparam int unsigned StartLines = 2;
+  localparam int unsigned CutThroughMinLines = 2;
 
   // Descriptor as kept in RAM and in the head flops
   typedef struct packed {
@@ -437,7 +438,11 @@ module omp_eq_mgr
   logic thr_met;
   omp_head_t [NumClasses-1:0] head_q_out;
 
-  assign thr_met = {open_lines_q, 1'b0} >= (FrameLinesWidth + 1)'(ctrl_i.ct_threshold);
+  // An open frame's reader stays a line behind its writer, so we wait for
+  // the second line whatever the threshold. The first word is then readable
+  // as soon as the frame starts, as it is for a whole frame.
+  assign thr_met = {open_lines_q, 1'b0} >= (FrameLinesWidth + 1)'(ctrl_i.ct_threshold)
+      && open_lines_q >= FrameLinesWidth'(CutThroughMinLines);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

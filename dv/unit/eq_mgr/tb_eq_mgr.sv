@@ -7,6 +7,8 @@ module tb_eq_mgr;
   localparam int unsigned SettleCycles = 40;
   localparam int unsigned MacSduBytes = 1524;
   localparam int unsigned LenCarryBytes = 2048;
+  // Cycles from a start to the first word on the channel, as for a whole frame
+  localparam int unsigned FirstWordCycles = 4;
 
   // Frame kinds by what the queue manager must do with them
   typedef enum int {
@@ -118,6 +120,8 @@ module tb_eq_mgr;
   int unsigned lenvalid_pct;
   int unsigned liar_pct;
   int unsigned carry_pct;
+  int unsigned early_gap;
+  bit first_word_check;
   int unsigned ct_pct;
   int unsigned len_min;
   int unsigned len_max;
@@ -176,6 +180,7 @@ module tb_eq_mgr;
   frame_c tx_frame;
   int unsigned tx_word;
   int unsigned tx_gap;
+  int unsigned tx_wait;
 
   function automatic frame_c make_frame(int unsigned cls);
     frame_c f = new();
@@ -274,6 +279,12 @@ module tb_eq_mgr;
       tx_frame = make_frame(c);
       tx_word  = 0;
     end
+    // Words 2 and 3 each wait early_gap cycles, so a frame has one line
+    // written for a while
+    if ((tx_word == 2 || tx_word == 3) && tx_wait < early_gap) begin
+      tx_wait++;
+      return;
+    end
     if (tx_word > 0 && $urandom_range(99) < gap_pct) return;
     fab_req.valid = 1'b1;
     fab_req.first = tx_word == 0;
@@ -298,6 +309,7 @@ module tb_eq_mgr;
   // Handshake at the rising edge
   task automatic fabric_accept();
     if (!(fab_req.valid && fab_rsp.ready)) return;
+    tx_wait = 0;
     if (tx_word == 0) begin
       classify(tx_frame);
       tx_frame.t_first = cycle;
@@ -332,6 +344,7 @@ module tb_eq_mgr;
     int open_id;
     int unsigned open_words;
     int unsigned lead;
+    bit first_late;
   } sink_t;
 
   sink_t sink[NumMacs];
@@ -343,6 +356,7 @@ module tb_eq_mgr;
   int unsigned rate_max_restart;
   int unsigned rate_idle_slots;
   int unsigned rate_max_first;
+  int unsigned ct_first_max;
 
   // Identify a started frame from its first word, skipping dropped ones
   function automatic frame_c identify(int unsigned c, logic [31:0] word);
@@ -454,6 +468,21 @@ module tb_eq_mgr;
     bit rate_slot = 1'b0;
     starts[m] = '0;
     chan_ctls[m] = '0;
+    // First express word, cut-through or not. The MAC merge does not wait for
+    // it below 10 Gb/s.
+    if (first_word_check && m == MacExpress && sink[m].busy && sink[m].taken == 0 && !sink[m].first_late) begin
+      if (chans[m].valid) begin
+        if (cycle - sink[m].t_start > ct_first_max) ct_first_max = cycle - sink[m].t_start;
+      end else if (cycle - sink[m].t_start > FirstWordCycles) begin
+        sink[m].first_late = 1'b1;
+        fail($sformatf(
+             "class %0d cut_through %0d: no first word %0d cycles after its start",
+             sink[m].cls,
+             sink[m].head_ct,
+             FirstWordCycles
+             ));
+      end
+    end
     // 10 Gb/s clock enable: 312.5 M of 533 M cycles
     if (rate_mode && m == MacExpress) begin
       sink[m].rate_acc += 586;
@@ -484,6 +513,7 @@ module tb_eq_mgr;
           sink[m].dry = 0;
           sink[m].dry_limit = 300;
           sink[m].t_first_word = 0;
+          sink[m].first_late = 1'b0;
           sink[m].open_id = -1;
           if (long_preempt && rate_mode && m == MacExpress && sink[m].lead < 6) sink[m].lead = 6;
           if (tx_frame != null && tx_frame.cls == c && tx_word > 0) begin
@@ -773,6 +803,8 @@ module tb_eq_mgr;
     lenvalid_pct = 50;
     liar_pct = 3;
     carry_pct = 0;
+    early_gap = 0;
+    first_word_check = 1'b0;
     ct_pct = 60;
     len_min = 1;
     len_max = 1524;
@@ -803,6 +835,7 @@ module tb_eq_mgr;
     want_ct_error = 0;
     tx_frame = null;
     tx_gap = 0;
+    tx_wait = 0;
     sink[0].busy = 1'b0;
     sink[1].busy = 1'b0;
     // Release just after a rising edge, so the next falling edge offers a
@@ -950,6 +983,40 @@ module tb_eq_mgr;
     ctrl.ct_enable = '0;
     ctrl.ct_threshold = 8'd8;
     carry_pct = 0;
+  endtask
+
+  // Cut-through frames whose first line is written well before their second,
+  // at every threshold up to 8 words. The reader stays a line behind the
+  // writer, and a started frame must still have its first word on the
+  // channel as soon as a whole frame would.
+  task automatic phase_ct_first_word();
+    int unsigned first_id;
+    for (int threshold = 0; threshold <= 8; threshold++) begin
+      default_knobs();
+      send_class = 8'b1000_0001;
+      ctrl.ct_enable = 8'b1110_0000;
+      ctrl.ct_threshold = 8'(threshold);
+      error_pct = 0;
+      liar_pct = 0;
+      ct_pct = 100;
+      flush_pct = 0;
+      dry_flush_pct = 0;
+      gap_pct = 0;
+      frame_gap_max = 20;
+      take_pct[MacExpress] = 100;
+      len_min = 20;
+      len_max = 200;
+      early_gap = $urandom_range(8, 30);
+      first_word_check = 1'b1;
+      first_id = next_id;
+      while (next_id - first_id < 40) run_cycles(1);
+      drain($sformatf("first cut-through word, threshold %0d", threshold));
+    end
+    $display("FIRST word at most %0d cycles after a start", ct_first_max);
+    first_word_check = 1'b0;
+    early_gap = 0;
+    ctrl.ct_enable = '0;
+    ctrl.ct_threshold = 8'd8;
   endtask
 
   // Q_MAX_SDU 0 leaves the MAC's largest SDU as the limit
@@ -1172,6 +1239,7 @@ module tb_eq_mgr;
     repeat (4) phase_len_carry();
     repeat (2) phase_sdu_zero();
     repeat (6) phase_cut_through();
+    phase_ct_first_word();
     repeat (6) phase_enable_toggle();
     repeat (6) phase_reset_in_traffic();
     phase_random(400000);
