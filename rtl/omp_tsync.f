@@ -1,6 +1,5 @@
 rtl/common/omp_pkg.sv
 rtl/tsync/omp_ts_pkg.sv
-rtl/common/omp_rst_sync.sv
 rtl/common/omp_sync.sv
 rtl/common/omp_crc32.sv
 rtl/tsync/omp_ts_stamp_add.sv

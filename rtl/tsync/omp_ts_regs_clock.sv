@@ -114,11 +114,11 @@ module omp_ts_regs_clock
   end
 
   // Nothing here may be touched while the clock unit is in reset. We take
-  // that reset as it comes, because its release is synchronous to our clock
-  // and the first access after it is specified to the edge. An assertion in
-  // the cycle of a write can still leave a staging register partly written,
-  // so a time command is refused while the staged nanoseconds are out of
-  // range.
+  // that reset without a synchronizer of our own, so the first access after
+  // its release is exact to the edge. It changes just after an edge, or
+  // together with our own reset, so a write takes effect whole or not at all.
+  // A time command is still refused while the staged nanoseconds are out of
+  // range, which no access or reset can bring about.
   assign write_ok = write_i && time_rst_ni && !refused;
   assign read_ok  = read_i && time_rst_ni;
   assign error_o  = (write_i || read_i) && (!time_rst_ni || (write_i && refused));

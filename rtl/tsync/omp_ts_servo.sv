@@ -57,9 +57,9 @@ module omp_ts_servo
     SeqLimit
   } seq_e;
 
-  // The clock unit's reset asserts at any time against our clock, so we look
-  // at it only through a synchronizer. Whatever reaches the clock unit in the
-  // two cycles before we see the reset is lost in its reset.
+  // We see the clock unit's reset through a synchronizer, two cycles after
+  // the clock unit. Whatever reaches the clock unit in the two cycles before
+  // we see the reset is lost in its reset.
   logic clock_running;
 
   omp_sync u_clock_running (

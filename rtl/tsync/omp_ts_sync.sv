@@ -111,10 +111,9 @@ module omp_ts_sync
 
   // Rate for the grandmaster's Follow_Up
   //
-  // y comes from the clock unit, whose reset asserts at any time against our
-  // clock, so a sample in that cycle can be garbled. We delay y by three
-  // cycles and give 0 while the synchronized reset shows, which covers the
-  // garbled sample.
+  // y comes from the clock unit. We delay it by three cycles and give 0
+  // while the clock unit's reset shows through our synchronizer, which is
+  // two cycles after the clock unit enters it.
   localparam int unsigned RateOffsetWidth = 32;
   localparam int unsigned RateDelay = 3;
 

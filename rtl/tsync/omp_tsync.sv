@@ -39,11 +39,12 @@ module omp_tsync
   localparam int unsigned NumReq = num_requesters(CFG.num_ports);
   localparam int unsigned TickWidth = $clog2(CFG.tick_cycles);
 
-  // Resets. rst_n alone is taken in on the clock when it falls as well as
-  // when it rises. Cleared at once, the strobes to the clock unit could
-  // change inside the capture window of its request registers, which run on
-  // through a core reset. With time_rst_n low too the clock unit is in reset
-  // itself, so both together clear the core at once, as at power-up.
+  // Resets. Each reset alone is taken in on the clock, when it falls as well
+  // as when it rises. Cleared between edges, a strobe to the clock unit's
+  // request registers, or ptp_time_o and the clocks that the ports, taps and
+  // servo sample, could change inside the capture window of the registers
+  // that take them. Both resets low together clear the core and the clock
+  // unit at once, as at power-up.
   logic rst_core_n;
   logic rst_time_n;
   logic rst_both_n;
@@ -57,10 +58,11 @@ module omp_tsync
       .q_o   (rst_core_n)
   );
 
-  omp_rst_sync u_rst_sync_time (
+  omp_sync u_rst_sync_time (
       .clk_i (clk),
-      .rst_ni(time_rst_n),
-      .rst_no(rst_time_n)
+      .rst_ni(rst_both_n),
+      .d_i   (time_rst_n),
+      .q_o   (rst_time_n)
   );
 
   // Interval tick, 2^-16 s of the nominal clock
