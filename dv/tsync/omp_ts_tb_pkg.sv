@@ -942,8 +942,8 @@ package omp_ts_tb_pkg;
   endclass
 
   // Local clock of one core as the specification defines it. An epoch starts
-  // at the cycle in which time_rst_n falls. Its clock reads 0 up to its zero
-  // edge R, the time of edge R + k is k increments, and a new increment
+  // at the first cycle of the clock unit's reset. Its clock reads 0 up to its
+  // zero edge R, the time of edge R + k is k increments, and a new increment
   // applies from a given edge on.
   class ts_clock_epoch;
     longint from_cycle;
@@ -977,13 +977,18 @@ package omp_ts_tb_pkg;
       return floor_div(t_fs - first_edge_fs, period_fs);
     endfunction
 
-    // time_rst_n fell in this cycle
+    // The clock unit is in reset from this cycle on
     function void reset_assert(input longint cycle);
       ts_clock_epoch epoch;
       epoch = new();
       epoch.from_cycle = cycle;
       epoch.zero_edge = -1;
       epochs.push_back(epoch);
+    endfunction
+
+    // With rst_n low as well, a reset on its way starts in this cycle
+    function void reset_at_once(input longint cycle);
+      if (epochs[$].zero_edge < 0 && epochs[$].from_cycle > cycle) epochs[$].from_cycle = cycle;
     endfunction
 
     // The clock unit's first edge out of reset

@@ -412,9 +412,10 @@ module tb_tsync;
   // started. After a release in cycle m the synchronizer's output rises at
   // edge m + 2, so the core is out of reset from cycle m + 2 on and the
   // first edge that the clock unit sees out of reset, its zero edge, is
-  // m + 3. The core's synchronizer also asserts at edge m + 2 after rst_n
-  // falls in cycle m, and the core works normally in cycles m and m + 1.
-  // With time_rst_n low as well the core is in reset at once.
+  // m + 3. Each synchronizer also asserts at edge m + 2 after its reset
+  // alone falls in cycle m, so the core or the clock unit works normally in
+  // cycles m and m + 1. With both resets low the core and the clock unit are
+  // in reset at once.
   task automatic assert_reset(input int c, input bit core, input bit time_unit);
     longint cycle;
     wait_negedge(c);
@@ -426,10 +427,11 @@ module tb_tsync;
     end
     if (time_unit) begin
       time_rst_n[c] = 1'b0;
-      clock_model[c].reset_assert(cycle);
+      clock_model[c].reset_assert(cycle + 2);
     end
-    if (!rst_n[c] && !time_rst_n[c] && core_reset_from_cycle[c] > cycle) begin
-      core_reset_from_cycle[c] = cycle;
+    if (!rst_n[c] && !time_rst_n[c]) begin
+      if (core_reset_from_cycle[c] > cycle) core_reset_from_cycle[c] = cycle;
+      clock_model[c].reset_at_once(cycle);
     end
   endtask
 

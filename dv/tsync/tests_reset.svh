@@ -663,7 +663,7 @@ task automatic reset_time_sync_test();
   assert_reset(1, 1'b0, 1'b1);
   hold = $urandom_range(40, 80);
   $display("time_rst_n of core 1 low in cycle %0d for at least %0d cycles", edge_count[1], hold);
-  wait_cycles(1, 2);
+  wait_cycles(1, 3);
   ptp_check_on[1] = 1'b1;
 
   // Clock registers refuse, the servo's answer
