@@ -89,7 +89,8 @@ module omp_ts_reset_edge_formal
       .irq_o     (irq)
   );
 
-  // The clock unit's requests and registers, one step back
+  // The clock unit's requests, registers and clocks, and what the servo and
+  // the host see of its reset, one step back
   typedef struct packed {
     omp_ts_inc_load_t  inc_load;
     omp_ts_rate_load_t rate_load;
@@ -103,16 +104,29 @@ module omp_ts_reset_edge_formal
     omp_ts_step_t step;
   } registers_t;
 
-  requests_t  requests;
-  registers_t registers;
-  requests_t  requests_q;
-  registers_t registers_q;
-  omp_time_t  ptp_time_q;
-  logic       clk_q;
-  logic       rst_n_q;
-  logic       started_q = 1'b0;
-  logic       rose;
-  logic       time_unit_running;
+  typedef struct packed {
+    omp_ts_clock_t             local_time;
+    omp_ts_clock_t             sync_time;
+    logic [StepCountWidth-1:0] steps;
+    logic                      inc_after_clock_reset;
+    omp_apb_rsp_t              apb_rsp;
+  } clock_state_t;
+
+  requests_t    requests;
+  registers_t   registers;
+  clock_state_t clock_state;
+  requests_t    requests_q;
+  registers_t   registers_q;
+  clock_state_t clock_state_q;
+  omp_time_t    ptp_time_q;
+  logic         clk_q;
+  logic         rst_n_q;
+  logic         time_rst_n_q;
+  logic         both_low_seen_q;
+  logic         started_q = 1'b0;
+  logic         rose;
+  logic         time_unit_running;
+  logic         either_released;
 
   assign requests = '{
           inc_load: u_dut.u_clock.inc_load_i,
@@ -125,25 +139,47 @@ module omp_ts_reset_edge_formal
           rate: u_dut.u_clock.rate_q,
           step: u_dut.u_clock.step_q
       };
+  assign clock_state = '{
+          local_time: u_dut.u_clock.local_time,
+          sync_time: u_dut.u_clock.sync_time,
+          steps: u_dut.u_clock.steps_q,
+          inc_after_clock_reset: u_dut.u_servo.inc_after_clock_reset_q,
+          apb_rsp: apb_rsp
+      };
 
   always_ff @(posedge step_clk) begin
-    requests_q  <= requests;
-    registers_q <= registers;
-    ptp_time_q  <= ptp_time;
-    clk_q       <= clk;
-    rst_n_q     <= rst_n;
-    started_q   <= 1'b1;
+    requests_q    <= requests;
+    registers_q   <= registers;
+    clock_state_q <= clock_state;
+    ptp_time_q    <= ptp_time;
+    clk_q         <= clk;
+    rst_n_q       <= rst_n;
+    time_rst_n_q  <= time_rst_n;
+    started_q     <= 1'b1;
   end
 
   assign rose = clk && !clk_q;
   assign time_unit_running = u_dut.rst_time_n;
+  assign either_released = rst_n || time_rst_n;
 
-  // Nothing the clock unit takes in or holds moves between two edges, unless
-  // its own reset asserts
+  // Both resets low at any step since the last sample. The resets may pulse
+  // between two samples, so this flag is set at once.
+  always_ff @(posedge step_clk or negedge either_released) begin
+    if (!either_released) begin
+      both_low_seen_q <= 1'b1;
+    end else begin
+      both_low_seen_q <= 1'b0;
+    end
+  end
+
+  // Nothing the clock unit takes in or holds moves between two edges, and
+  // neither does what the servo and the host see of its reset. Only both
+  // resets low together may clear it at once.
   always_comb begin
-    if (started_q && !rose && time_unit_running) begin
+    if (started_q && !rose && !both_low_seen_q) begin
       requests_on_edge_a : assert (requests == requests_q);
       registers_on_edge_a : assert (registers == registers_q);
+      clock_on_edge_a : assert (clock_state == clock_state_q);
       time_on_edge_a : assert (ptp_time == ptp_time_q);
     end
   end
@@ -165,10 +201,28 @@ module omp_ts_reset_edge_formal
     end
   end
 
+  // Reachability: time_rst_n alone falls half way through a cycle with the
+  // clock running, and the clock unit then enters reset
+  logic time_falling_between;
+  logic time_cut_q;
+
+  assign time_falling_between = started_q && !rose && time_rst_n_q && !time_rst_n && rst_n
+      && ptp_time_q != '0;
+
+  always_ff @(posedge step_clk) begin
+    if (!started_q || !rst_n) begin
+      time_cut_q <= 1'b0;
+    end else if (time_falling_between) begin
+      time_cut_q <= 1'b1;
+    end
+  end
+
   always_comb begin
     cover_inc_load_cut_c : cover (falling_between && requests.inc_load.valid);
     cover_step_cut_c : cover (falling_between && requests.step.valid);
     cover_core_in_reset_c : cover (cut_q && !u_dut.rst_core_n && time_unit_running);
+    cover_time_falling_between_c : cover (time_falling_between);
+    cover_clock_in_reset_c : cover (time_cut_q && !time_unit_running && rst_n);
   end
 
 endmodule

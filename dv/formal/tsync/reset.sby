@@ -27,7 +27,7 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL omp_pkg.sv omp_ts_pkg.sv omp_rst_sync.sv omp_sync.sv omp_crc32.sv omp_ts_stamp_add.sv omp_ts_stamp_cap.sv omp_ts_frame_track.sv omp_ts_clock_acc.sv omp_ts_clock.sv omp_ts_tdiff.sv omp_ts_mul.sv omp_ts_div.sv omp_ts_stamp_sum.sv omp_ts_arith_pkg.sv omp_ts_arith_queue.sv omp_ts_arith_seq.sv omp_ts_arith.sv omp_ts_servo_step.sv omp_ts_servo.sv omp_ts_sync_slave.sv omp_ts_sync_master.sv omp_ts_sync.sv omp_ts_rx_tap.sv omp_ts_tx_tap.sv omp_ts_msg_tx.sv omp_ts_pdelay_resp.sv omp_ts_pdelay.sv omp_regs_counters.sv omp_ts_regs_global.sv omp_ts_regs_clock.sv omp_ts_regs_port.sv omp_ts_regs.sv omp_tsync.sv omp_ts_reset_check.sv omp_ts_reset_check_bind.sv omp_ts_host_formal.sv omp_ts_reset_formal.sv --top omp_ts_reset_formal
+read_slang -D SYNTHESIS -D FORMAL omp_pkg.sv omp_ts_pkg.sv omp_sync.sv omp_crc32.sv omp_ts_stamp_add.sv omp_ts_stamp_cap.sv omp_ts_frame_track.sv omp_ts_clock_acc.sv omp_ts_clock.sv omp_ts_tdiff.sv omp_ts_mul.sv omp_ts_div.sv omp_ts_stamp_sum.sv omp_ts_arith_pkg.sv omp_ts_arith_queue.sv omp_ts_arith_seq.sv omp_ts_arith.sv omp_ts_servo_step.sv omp_ts_servo.sv omp_ts_sync_slave.sv omp_ts_sync_master.sv omp_ts_sync.sv omp_ts_rx_tap.sv omp_ts_tx_tap.sv omp_ts_msg_tx.sv omp_ts_pdelay_resp.sv omp_ts_pdelay.sv omp_regs_counters.sv omp_ts_regs_global.sv omp_ts_regs_clock.sv omp_ts_regs_port.sv omp_ts_regs.sv omp_tsync.sv omp_ts_reset_check.sv omp_ts_reset_check_bind.sv omp_ts_host_formal.sv omp_ts_reset_formal.sv --top omp_ts_reset_formal
 prep -flatten -top omp_ts_reset_formal
 # The sequencer's program becomes logic rather than a ROM
 memory_map
@@ -42,7 +42,6 @@ opt_clean
 [files]
 rtl/common/omp_pkg.sv
 rtl/tsync/omp_ts_pkg.sv
-rtl/common/omp_rst_sync.sv
 rtl/common/omp_sync.sv
 rtl/common/omp_crc32.sv
 rtl/tsync/omp_ts_stamp_add.sv
