@@ -59,7 +59,8 @@ belongs to port *p*, whose portNumber on the wire is *p* + 1.
    * - ``time_rst_n``
      - in
      - 1
-     - Asynchronous reset of the clock unit, active low, applied at once
+     - Reset of the clock unit, active low, asynchronous and taken in on the
+       clock
    * - ``apb_req_i`` / ``apb_rsp_o``
      - in / out
      - struct
@@ -198,13 +199,16 @@ as 10% of the period, so they time ``ptp_time_i`` as changing no earlier than
 Resets
 ------
 
-``time_rst_n`` is applied at once. ``rst_n`` alone is taken in on the clock,
-so that the clock unit never sees a request cleared between two edges. If
-``rst_n`` falls in cycle *m*, the core works normally in cycles *m* and
-*m* + 1 and is in reset from cycle *m* + 2. When ``rst_n`` falls close to
-edge *m* + 1 the core may enter reset a cycle later. A pulse on ``rst_n``
-must span two rising edges. While ``time_rst_n`` is low too, ``rst_n`` is
-applied at once, as at power-up. Each reset is released inside the core two
+Each reset alone is taken in on the clock, so that ``ptp_time_o`` and the
+requests to the clock unit change only at clock edges. If ``rst_n`` falls in
+cycle *m*, the core works normally in cycles *m* and *m* + 1 and is in reset
+from cycle *m* + 2. If ``time_rst_n`` falls in cycle *m*, the clock unit
+works normally in cycles *m* and *m* + 1 and is in reset from cycle *m* + 2
+in the same way. When a reset falls close to edge *m* + 1 it may take effect
+a cycle later. A pulse on either reset must span two rising edges. While both
+are low, the core and the clock unit are reset at once, as at power-up. Note
+that ``time_rst_n`` falling while ``rst_n`` is already low therefore clears
+``ptp_time_o`` between two edges. Each reset is released inside the core two
 clock edges after it rises, so in the third cycle after ``rst_n`` rises an
 APB access offered in that cycle is taken.
 
@@ -245,7 +249,27 @@ that read the clock unit, which read what the clock unit holds.
 A reset on ``time_rst_n`` restarts both clocks from zero with the reset
 increment and a rate offset of 0, and clears the step count. While the clock
 unit is in reset the clock registers answer PSLVERR (see below), and the
-rest of the core runs on.
+rest of the core runs on. When ``time_rst_n`` alone falls in cycle *m*, the
+ports see the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Cycles *m* and *m* + 1
+     - From cycle *m* + 2 until the clock unit restarts
+   * - ``ptp_time_o``
+     - Counts on as usual
+     - Reads 0
+   * - APB, clock registers
+     - An access whose first access cycle is *m* or *m* + 1 is taken. A
+       request that it makes of the clock unit (``LOCAL_INC_NS``, ``TRIM``
+       or ``TIME_CMD``) is lost in the reset
+     - An access whose first access cycle is here answers PSLVERR
+
+For example, if ``time_rst_n`` falls 95% of the way into cycle 338,
+``ptp_time_o`` counts on in cycles 338 and 339 and reads 0 from cycle 340 on.
+It goes to 0 at edge 340, as it would change at any other edge.
 
 Registers
 ---------

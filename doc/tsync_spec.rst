@@ -99,7 +99,7 @@ asked for in cycle *n* gives the increment used from edge *n + 4* on. These
 latencies are fixed. A step and a rate change never meet in the same request
 path, so their order is that of their requests.
 
-While ``time_rst_n`` is low both clocks read zero, the taps' stamps are
+While the clock unit is in reset both clocks read zero, the taps' stamps are
 meaningless and are still delivered, and the clock registers answer PSLVERR
 (see the interface chapter).
 
@@ -732,17 +732,20 @@ running with the increments and rate it had, so ``ptp_time_o`` continues
 without a jump and the ports see no step.
 
 The clock unit's request registers sample strobes from the registers and
-the servo at every edge, and those strobes are reset by ``rst_n``. We
-therefore take ``rst_n`` in through two flops that also assert on the clock,
-and only their output resets the core. The core enters reset just after the
-second edge that samples ``rst_n`` low, so the strobes clear at a known edge
-and every path from them into the clock unit is timed. A request that was
-already in a strobe at that edge is taken by the clock unit at the next one,
-as without the reset. Metastability in the first flop can delay the entry by
-one edge, and a pulse on ``rst_n`` must span two rising edges to be seen.
-While ``time_rst_n`` is low as well, the flops are cleared at once, because
-the clock unit is then in reset itself. That is the case at power-up, when
-the clock may not run yet.
+the servo at every edge, and those strobes are reset by ``rst_n``. The ports,
+the taps and the servo in turn sample the clock unit's time at every edge.
+We therefore take each reset in through two flops of its own that also
+assert on the clock, and only their outputs reset the core and the clock
+unit. A reset takes effect just after the second edge that samples it low,
+so the strobes, the clocks and ``ptp_time_o`` clear at a known edge and
+every path from them is timed. A request that was already in a strobe at
+that edge is taken by the clock unit at the next one, as without the reset.
+Metastability in the first flop can delay the entry by one edge, and a pulse
+on either reset must span two rising edges to be seen. While both resets are
+low, both pairs of flops are cleared at once. That is the case at power-up,
+when the clock may not run yet. It is also the case when one reset falls
+while the other is already low, and then the clock unit or the core is
+cleared between two edges.
 
 While the core is in reset,
 ``apb_rsp_o.pready`` is low and ``msg_req_o.valid`` is low. A frame that a
@@ -759,16 +762,12 @@ trims again. The rest
 of the core runs on. A set of the synchronized clock by the host then gives it
 its time again.
 
-The clock registers take the clock unit's reset as it comes, without a
-synchronizer, so that the first access after its release is exact to the
-edge. A write in the cycle in which that reset asserts may take effect in
-whole, in part or not at all. A partly written ``SET_SEC_HI``, ``SET_SEC_LO``
-or ``SET_FRAC`` still holds a legal time, but ``SET_NS`` can be left at 10^9
-or more. A ``TIME_CMD`` write is therefore refused while ``SET_NS`` holds
-10^9 or more, and the host must stage the time again after such a reset.
+The clock registers take the clock unit's reset from its two flops with no
+further delay, so that the first access after its release is exact to the
+edge. Because that reset changes just after an edge, a write to a staging
+register takes effect whole or not at all.
 
-The servo sees the clock unit's reset through a two-flop synchronizer,
-because that reset can assert in any phase of the core clock. It stops
+The servo sees the clock unit's reset through two more flops. It stops
 following two cycles after the clock unit enters reset and follows again two
 cycles after the clock unit restarts. A rate or step that it sends in the
 first two cycles is lost in the clock unit's reset. The answer of an

@@ -397,7 +397,9 @@ The testbench follows the interface chapter's reset timing. After ``rst_n``
 falls in cycle *m*, the core still works in cycles *m* and *m* + 1, so the
 testbench puts its model of the core in reset from cycle *m* + 2 and only
 then cuts the open message frames and returns its copy of ``CTRL`` to the
-reset values. With ``time_rst_n`` low as well the core is in reset at once.
+reset values. A fall of ``time_rst_n`` alone in cycle *m* starts a new epoch
+of its clock model at cycle *m* + 2 in the same way. With both resets low
+the core and the clock unit are in reset at once.
 The reset checker bound into every core starts its quiet spell at the same
 point, when the core enters reset. ``ts_ports_core_reset`` does the same with
 two real ports. It lets ``rst_n`` fall only inside a frame that still has at
@@ -748,26 +750,31 @@ them.
        ``LOCAL_INC_FRAC``, ``LOCAL_INC_NS``, ``TRIM``, ``SET_NS`` and
        ``TIME_CMD``. The harness toggles the clock, each solver step is half
        a cycle, and both resets may change at every step
-     - Unless the clock unit's own reset is asserted, its increment, rate
-       and step requests, its request registers and ``ptp_time_o`` change
-       only at a rising clock edge. The checker of ``reset`` is bound too
+     - Unless both resets are low, the clock unit's increment, rate and step
+       requests, its request registers, both clocks, its step count and
+       ``ptp_time_o`` change only at a rising clock edge, and so do the
+       servo's flag that its reset clears and the APB response. The checker
+       of ``reset`` is bound too
      - bounded at 32 steps (16 cycles). The covers reach a fall of ``rst_n``
        between two edges while a host step or a local increment is on its
        way to the clock unit at step 27, and the core in reset after such a
-       fall at step 29
+       fall at step 29. They reach a fall of ``time_rst_n`` alone between
+       two edges with ``ptp_time_o`` running at step 27, and the clock unit
+       in reset after it at step 29
 
 ``reset_edge`` is the only setup in which a reset can fall between two
 clock edges, so it runs with ``multiclock on`` and the clock is a signal of
-the harness rather than the solver's step. The falls it reaches cut a host
-step and a local increment. A rate load cut the same way needs a servo
+the harness rather than the solver's step. The falls of ``rst_n`` it
+reaches cut a host step and a local increment, and a fall of ``time_rst_n``
+alone reaches the clock unit while it runs. A rate load cut the same way needs a servo
 answer to a host write, which does not fit in 32 steps, but its strobe is
 reset by the same core reset as the other two. Metastability is not
 modelled. A register that a reset clears between edges already fails the
 proof, which is the case that could go metastable on silicon. The bmc took
-87 s and 97 s in two runs on the shared machine.
+127 s and 130 s in two runs on the shared machine.
 
-Each setup has one planted bug in ``dv/formal/planted_bugs.tsv``, and its
-proof must fail on it.
+Each setup has a planted bug in ``dv/formal/planted_bugs.tsv``, one for each
+reset in the case of ``reset_edge``, and its proof must fail on it.
 
 .. list-table::
    :header-rows: 1
@@ -799,9 +806,15 @@ proof must fail on it.
      - fails at step 37 (``answer_on_time_a``)
    * - P10
      - ``reset_edge:bmc``
-     - The core's reset synchronizer is cleared by ``rst_n`` alone, so a
-       fall of ``rst_n`` clears the strobes to the clock unit between edges
-     - fails at step 27 (``requests_on_edge_a``)
+     - Both reset synchronizers are cleared by ``rst_n`` alone, so a fall of
+       ``rst_n`` clears the strobes to the clock unit, and the clock unit,
+       between edges
+     - fails at step 23 (``clock_on_edge_a``)
+   * - P11
+     - ``reset_edge:bmc``
+     - Both reset synchronizers are cleared by ``time_rst_n`` alone, so a
+       fall of ``time_rst_n`` clears the clock unit between edges
+     - fails at step 23 (``clock_on_edge_a``)
 
 Under ``make -j2 formal-tsync`` the ten tasks and five planted bugs took 1.9
 minutes on the shared machine and 3.3 core-minutes, and 2.2 to 2.3 minutes
