@@ -1046,8 +1046,8 @@ cause under Verilator alone. ``make test-verilator`` judges the same runs.
 The counters of every run go into one report, but each block is tallied from
 its own runs. The core's figure covers the files of ``rtl/tsync/`` over the
 core's runs only, and the files it shares with the port (``omp_pkg``,
-``omp_rst_sync``, ``omp_crc32`` and ``omp_regs_counters``) count for the port,
-from the port's runs. The target is 90% of lines and 90% of branches. A core
+``omp_crc32`` and ``omp_regs_counters``) count for the port, from the port's
+runs. The target is 90% of lines and 90% of branches. A core
 figure below it fails ``make coverage`` as a port figure does, and so does a
 file of ``rtl/tsync/`` that has code but no coverage data, or a run in which
 no test of the core passed. The per-file table is
