@@ -368,11 +368,12 @@ module omp_ts_servo
   logic                           inc_waiting;
   logic                           issue_inc;
   logic                           pending_old_q;
+  logic                           refresh_q;
 
   assign answer = job_valid_q && job_i.valid;
   assign place_free = !job_valid_q || answer;
   assign inc_request = trim_taken || inc_load_i.valid || servo_rate_valid;
-  assign inc_waiting = inc_request || (pending_q && !pending_old_q);
+  assign inc_waiting = inc_request || (refresh_q && clock_running) || (pending_q && !pending_old_q);
   assign issue_inc = place_free && inc_waiting;
   assign issue_servo  = place_free && !inc_waiting && seq_q == SeqServo && !servo_sent_q &&
       following;
@@ -434,6 +435,19 @@ module omp_ts_servo
       pending_old_q <= 1'b0;
     end else if (!clock_running) begin
       pending_old_q <= 1'b1;
+    end
+  end
+
+  // Refresh after a core reset. The clock unit runs through a reset on rst_n
+  // and can take a new local increment whose job that reset cut, so once we
+  // see the clock unit running we ask for one job from its own increment and
+  // rate. Any increment job issued while it runs will do, because its answer
+  // is loaded with the rate it was computed for.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refresh_q <= 1'b1;
+    end else if (issue_inc && clock_running) begin
+      refresh_q <= 1'b0;
     end
   end
 
