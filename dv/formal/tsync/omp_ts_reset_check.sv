@@ -1,15 +1,17 @@
-// Core reset on rst_n alone: the clock unit runs on with its increments and takes no step
+// Core reset on rst_n alone: the clock unit runs on with its rate and takes no step
 //
 // The quiet spell starts when the core enters a reset on rst_n while the
 // clock unit runs, and ends when the core is out of reset and the host writes
 // or the Sync unit gives a result, or when the clock unit is reset too.
-// Through it the clock unit must see no new increment, rate or step. Its
-// registers may still take a request of the cycle before the spell, so the
-// increments are compared from the second cycle of the spell and the step
-// count from the fourth, when a step asked for just before it has landed. From the sixth cycle on, the
-// clock unit's pipeline holds only increments of the spell, and ptp_time_o
-// must advance by the whole nanoseconds of the synchronized increment or one
-// more.
+// Through it the clock unit must see no new local increment, rate or step.
+// The one load allowed is the servo's refresh after the release, which keeps
+// the rate and carries LOCAL_INC x (1 + y). Its registers may still take a
+// request of the cycle before the spell, so the increments are compared from
+// the second cycle of the spell and the step count from the fourth, when a
+// step asked for just before it has landed. From the sixth cycle on, and six
+// cycles after a refresh, the clock unit's pipeline holds only increments of
+// the spell, and ptp_time_o must advance by the whole nanoseconds of the
+// synchronized increment or one more.
 module omp_ts_reset_check
   import omp_pkg::*;
   import omp_ts_pkg::*;
@@ -30,6 +32,10 @@ module omp_ts_reset_check
   localparam int unsigned SteadyCycles = 6;
   localparam int unsigned AgeWidth = 3;
 
+  // Cycles out of reset after which the refresh has landed
+  localparam int unsigned RefreshCycles = 48;
+  localparam int unsigned ReleaseWidth = 6;
+
   // The spell and its age
   logic                     quiet_q;
   logic      [AgeWidth-1:0] age_q;
@@ -41,20 +47,39 @@ module omp_ts_reset_check
   assign new_cause = rst_core_ni && ((apb_req_i.psel && apb_req_i.pwrite) || sync_result_valid_i);
   assign quiet = rst_time_ni && (!rst_core_ni || (quiet_q && !new_cause));
 
+  // Refresh in the spell, and the time since the core's release
+  logic                         loaded_q;
+  logic      [    AgeWidth-1:0] settle_q;
+  logic      [ReleaseWidth-1:0] released_q;
+
   always_ff @(posedge clk_i or negedge rst_time_ni) begin
     if (!rst_time_ni) begin
       quiet_q    <= 1'b0;
       age_q      <= '0;
       info_q     <= '0;
       ptp_time_q <= '0;
+      loaded_q   <= 1'b0;
+      settle_q   <= '0;
+      released_q <= '0;
     end else begin
       quiet_q    <= quiet;
       info_q     <= info_i;
       ptp_time_q <= ptp_time_i;
+      loaded_q   <= rate_load_i.valid;
       if (!quiet) begin
         age_q <= '0;
       end else if (!(&age_q)) begin
         age_q <= age_q + 1'b1;
+      end
+      if (rate_load_i.valid) begin
+        settle_q <= AgeWidth'(SteadyCycles);
+      end else if (settle_q != '0) begin
+        settle_q <= settle_q - 1'b1;
+      end
+      if (!rst_core_ni) begin
+        released_q <= '0;
+      end else if (!(&released_q)) begin
+        released_q <= released_q + 1'b1;
       end
     end
   end
@@ -64,9 +89,10 @@ module omp_ts_reset_check
   logic steps_kept;
   logic time_continues;
 
-  assign no_request = !inc_load_i.valid && !rate_load_i.valid && !step_i.valid;
-  assign increments_kept = info_i.local_inc == info_q.local_inc
-      && info_i.sync_inc == info_q.sync_inc && info_i.rate == info_q.rate;
+  assign no_request = !inc_load_i.valid && !step_i.valid
+      && (!rate_load_i.valid || rate_load_i.rate == info_i.rate);
+  assign increments_kept = info_i.local_inc == info_q.local_inc && info_i.rate == info_q.rate
+      && (info_i.sync_inc == info_q.sync_inc || loaded_q);
   assign steps_kept = info_i.steps == info_q.steps;
 
   // Advance of ptp_time_o, across a second boundary too
@@ -89,8 +115,22 @@ module omp_ts_reset_check
       || age_q < AgeWidth'(LandingCycles) || steps_kept);
   time_continues_a :
   assert property (@(posedge clk_i) !rst_time_ni || !quiet
-      || age_q < AgeWidth'(SteadyCycles) || time_continues);
+      || age_q < AgeWidth'(SteadyCycles) || settle_q != '0 || time_continues);
 `else
+  // LOCAL_INC x (1 + y) as the increment job gives it, and whether it fits
+  logic signed [79:0] local_wide;
+  logic signed [79:0] scaled;
+  logic signed [79:0] load_scaled;
+  logic               consistent;
+  logic               load_consistent;
+
+  assign local_wide = signed'(80'(info_i.local_inc));
+  assign scaled = local_wide + ((local_wide * 80'(info_i.rate)) >>> 41);
+  assign load_scaled = local_wide + ((local_wide * 80'(rate_load_i.rate)) >>> 41);
+  assign consistent = scaled[79:IncWidth] != '0 || info_i.sync_inc == IncWidth'(scaled);
+  assign load_consistent = load_scaled[79:IncWidth] != '0
+      || rate_load_i.sync_inc == IncWidth'(load_scaled);
+
   // verilog_format: off
   no_clock_request_a :
   assert property (@(posedge clk_i) disable iff (!rst_time_ni) quiet |-> no_request)
@@ -104,9 +144,19 @@ module omp_ts_reset_check
   else $error("synchronized clock stepped by a reset on rst_n alone");
   time_continues_a :
   assert property (@(posedge clk_i) disable iff (!rst_time_ni)
-      quiet && age_q >= AgeWidth'(SteadyCycles) |-> time_continues)
+      quiet && age_q >= AgeWidth'(SteadyCycles) && settle_q == '0 |-> time_continues)
   else $error("ptp_time_o jumped from %0d.%09d to %0d.%09d during a reset on rst_n alone",
               ptp_time_q.sec, ptp_time_q.ns, ptp_time_i.sec, ptp_time_i.ns);
+  refresh_consistent_a :
+  assert property (@(posedge clk_i) disable iff (!rst_time_ni)
+      quiet && rate_load_i.valid |-> load_consistent)
+  else $error("refresh after a reset on rst_n alone loads SYNC_INC 0x%09h against LOCAL_INC 0x%09h",
+              rate_load_i.sync_inc, info_i.local_inc);
+  consistent_after_release_a :
+  assert property (@(posedge clk_i) disable iff (!rst_time_ni)
+      quiet && rst_core_ni && released_q >= ReleaseWidth'(RefreshCycles) |-> consistent)
+  else $error("SYNC_INC 0x%09h is not LOCAL_INC 0x%09h x (1 + RATE) after a reset on rst_n alone",
+              info_i.sync_inc, info_i.local_inc);
   // verilog_format: on
 `endif
 

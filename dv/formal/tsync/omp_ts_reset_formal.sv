@@ -75,22 +75,86 @@ module omp_ts_reset_formal
       .irq_o     (irq)
   );
 
+  // Local increment that the rate in force was computed for, taken from the
+  // operand of the answer that the clock unit loads. The answer values are
+  // free here, so this stands for SYNC_INC = LOCAL_INC x (1 + RATE).
+  localparam int unsigned PeriodWidth = 64;
+  localparam omp_ts_inc_t ResetInc = IncWidth'(
+      (PeriodWidth'(Cfg.clock_period_ps) << FracWidth) / PeriodWidth'(1000));
+  localparam int unsigned SettleCycles = 3;
+
+  omp_ts_inc_t operand_q;
+  omp_ts_inc_t rate_base_q = ResetInc;
+  logic        answer_error_q = 1'b0;
+  logic [1:0]  running_q = '0;
+  logic        servo_idle;
+  logic        settled;
+
+  always_ff @(posedge clk_i) begin
+    if (u_dut.u_servo.load) begin
+      operand_q <= u_dut.u_servo.job_first_q[IncWidth-1:0];
+    end
+    if (init_q || !u_dut.rst_time_n) begin
+      rate_base_q <= ResetInc;
+    end else if (u_dut.rate_load.valid) begin
+      rate_base_q <= operand_q;
+    end
+  end
+
+  // An increment answer with its error flag loads nothing until the next job
+  always_ff @(posedge clk_i) begin
+    if (init_q || !u_dut.rst_time_n || u_dut.u_servo.issue_inc) begin
+      answer_error_q <= 1'b0;
+    end else if (u_dut.u_servo.answer && u_dut.u_servo.job_kind_q == JobIncrement &&
+                 u_dut.u_servo.job_i.error) begin
+      answer_error_q <= 1'b1;
+    end
+  end
+
+  // Cycles with both resets released
+  always_ff @(posedge clk_i) begin
+    if (init_q || !u_dut.rst_core_n || !u_dut.rst_time_n) begin
+      running_q <= '0;
+    end else if (running_q != 2'(SettleCycles)) begin
+      running_q <= running_q + 1'b1;
+    end
+  end
+
+  assign servo_idle = !u_dut.u_servo.job_valid_q && !u_dut.u_servo.pending_q &&
+      !u_dut.rate_load.valid && !u_dut.inc_load.valid && !answer_error_q;
+  assign settled = u_dut.rst_core_n && u_dut.rst_time_n && running_q == 2'(SettleCycles) &&
+      servo_idle;
+
+  // Once the servo is idle out of reset, the rate in force belongs to the
+  // local increment in force, also after a core reset that cut its job
+  rate_for_local_inc_a :
+  assert property (@(posedge clk_i) !settled || rate_base_q == u_dut.u_clock.local_inc_q);
+
   // Reachability: rst_n falls while the servo's increment job is in the
   // arithmetic unit, or while a host step is on its way in the clock unit,
   // and the core leaves reset with the spell still quiet, and ptp_time_o is
-  // checked after a cut step
+  // checked after a cut step. The core also goes through reset while the
+  // clock unit runs a local increment without its rate, and the servo is
+  // idle again afterwards.
   logic in_flight_q;
   logic job_cut_q;
   logic step_cut_q;
+  logic inc_cut_q;
 
   always_ff @(posedge clk_i) begin
     in_flight_q <= u_dut.u_servo.job_valid_q && !u_dut.u_servo.job_i.valid;
     if (init_q || !time_rst_n) begin
       job_cut_q  <= 1'b0;
       step_cut_q <= 1'b0;
-    end else if (rst_i) begin
-      job_cut_q  <= job_cut_q || in_flight_q;
-      step_cut_q <= step_cut_q || u_dut.u_clock.step_q.valid;
+      inc_cut_q  <= 1'b0;
+    end else begin
+      if (rst_i) begin
+        job_cut_q  <= job_cut_q || in_flight_q;
+        step_cut_q <= step_cut_q || u_dut.u_clock.step_q.valid;
+      end
+      if (!u_dut.rst_core_n && u_dut.u_clock.local_inc_q != rate_base_q) begin
+        inc_cut_q <= 1'b1;
+      end
     end
   end
 
@@ -98,6 +162,8 @@ module omp_ts_reset_formal
   cover property (@(posedge clk_i) job_cut_q && u_dut.rst_core_n && u_dut.u_reset_check.quiet);
   cover_step_cut_c :
   cover property (@(posedge clk_i) step_cut_q && u_dut.rst_core_n && u_dut.u_reset_check.quiet);
+  cover_settled_after_inc_cut_c :
+  cover property (@(posedge clk_i) inc_cut_q && settled && u_dut.u_reset_check.quiet);
   cover_time_after_step_cut_c :
   cover property (@(posedge clk_i) step_cut_q && u_dut.u_reset_check.quiet
       && u_dut.u_reset_check.age_q >= 3'(u_dut.u_reset_check.SteadyCycles));

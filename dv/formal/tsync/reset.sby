@@ -2,14 +2,18 @@
 # link, free Sync results and a host that writes CTRL, LOCAL_INC_FRAC,
 # LOCAL_INC_NS, TRIM, SET_NS and TIME_CMD at will. From the fall of rst_n
 # until the host's first write or the first Sync result after the release,
-# the clock unit gets no new increment, rate or step, its increments and step
-# count stay as they were, and ptp_time_o advances by the whole nanoseconds
-# of the synchronized increment or one more (omp_ts_reset_check). The
+# the clock unit gets no new local increment or step and keeps its rate and
+# step count. Its one load is the servo's refresh of the synchronized
+# increment after the release, and ptp_time_o advances by the whole
+# nanoseconds of the synchronized increment or one more (omp_ts_reset_check).
+# Whenever the servo is idle with both resets released, the rate in force was
+# computed for the local increment in force (omp_ts_reset_formal). The
 # arithmetic unit's answers are free, which widens what the servo can do.
-# bmc is bounded at depth 24. cover reaches the release of the core after a
+# bmc is bounded at depth 36. cover reaches the release of the core after a
 # cut increment job at step 9 and after a cut host step at step 10, spell
-# still quiet, and a checked ptp_time_o after a cut host step at step 13, so
-# the bmc runs through all three.
+# still quiet, a checked ptp_time_o after a cut host step at step 13, and the
+# servo idle again after a reset that came while the clock unit ran a local
+# increment without its rate at step 33, so the bmc runs through all four.
 
 [tasks]
 bmc
@@ -17,9 +21,9 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 24
+bmc: depth 36
 cover: mode cover
-cover: depth 24
+cover: depth 36
 timeout 600
 
 [engines]
