@@ -294,9 +294,10 @@ cycle *S* + 1 is therefore asked for in cycle *S* + 2 and changes the
 synchronized time of edge *S* + 6, by the specification's latency of four
 edges. A new local increment is taken with the same latency, so the local
 clock advances by it from edge *S* + 6 on. The synchronized increment
-follows it through an increment job, from edge *S* + 26 on an idle
+follows it through an increment job, from edge *S* + 27 on an idle
 arithmetic unit, and until then the two clocks run at different rates with y
-unchanged.
+unchanged. When a reset on ``rst_n`` cuts that job, the servo asks for it
+again after the release, as the specification's Resets section describes.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~

@@ -593,7 +593,7 @@ servo locks at the first offset within ``LOCK_THRESH`` and unlocks at any
 offset above ``UNLOCK_THRESH``, at a step, in holdover, in grandmaster mode
 and at a clock reset. Each change of lock sets interrupt bit ``LOCK_CHANGE``
 and each change of holdover bit ``HOLDOVER_CHANGE``. A reset on ``rst_n``
-never loads a rate or a step by itself.
+never changes the rate or steps the clock by itself.
 
 Gains and thresholds
 ~~~~~~~~~~~~~~~~~~~~
@@ -730,6 +730,16 @@ A reset on ``rst_n`` alone resets the registers, the taps, the peer delay
 units, the frame builders and the arithmetic unit. The clock unit keeps
 running with the increments and rate it had, so ``ptp_time_o`` continues
 without a jump and the ports see no step.
+
+Such a reset can cut the increment job of a new local increment that the
+clock unit has already taken, for example when ``rst_n`` falls just after a
+``LOCAL_INC_NS`` write. After every release the servo therefore asks for one
+increment job from the clock unit's own local increment and rate, and loads
+its answer with that same rate. The synchronized increment is then
+``LOCAL_INC`` times (1 + y) again. With *R* the first cycle out of reset, the
+job is issued in cycle *R* + 2, as for a write set up in cycle *R*, and the
+new synchronized increment is in force from edge *R* + 27. A ``LOCAL_INC_NS`` or ``TRIM`` write set up in cycle *R*
+takes the place of this job, and a later one waits for its answer.
 
 The clock unit's request registers sample strobes from the registers and
 the servo at every edge, and those strobes are reset by ``rst_n``. We

@@ -399,7 +399,10 @@ testbench puts its model of the core in reset from cycle *m* + 2 and only
 then cuts the open message frames and returns its copy of ``CTRL`` to the
 reset values. With ``time_rst_n`` low as well the core is in reset at once.
 The reset checker bound into every core starts its quiet spell at the same
-point, when the core enters reset. ``ts_ports_core_reset`` does the same with
+point, when the core enters reset. In simulation it also checks that the
+servo's refresh after the release loads ``LOCAL_INC`` times (1 + y), and that
+``SYNC_INC`` holds that product from 48 cycles after the release until the
+spell ends. ``ts_ports_core_reset`` does the same with
 two real ports. It lets ``rst_n`` fall only inside a frame that still has at
 least 16 bytes to send, and counts that frame as cut once the core has
 entered reset.
@@ -737,12 +740,17 @@ them.
        arithmetic unit
      - From the core's entry into a reset on ``rst_n`` alone until the
        host's first write or the first Sync result after the release, the
-       clock unit gets no new increment, rate or step, keeps its increments
-       and step count, and ``ptp_time_o`` advances by the whole nanoseconds
-       of its increment or one more
-     - bounded at 24 cycles. The covers reach the release after a cut
-       increment job at step 9 and after a cut host step at step 10, and a
-       checked ``ptp_time_o`` after a cut host step at step 13
+       clock unit gets no new local increment or step and keeps its rate,
+       local increment and step count. Its one load is the servo's refresh
+       after the release, and ``ptp_time_o`` advances by the whole
+       nanoseconds of its increment or one more. Whenever the servo is idle
+       three cycles after both resets are released, the rate in force was
+       computed for the local increment in force
+     - bounded at 36 cycles. The covers reach the release after a cut
+       increment job at step 9 and after a cut host step at step 10, a
+       checked ``ptp_time_o`` after a cut host step at step 13, and the
+       servo idle again after a reset that came while the clock unit ran a
+       local increment without its rate at step 33
    * - ``reset_edge``
      - ``omp_tsync`` as for ``reset``, with the host writing ``CTRL``,
        ``LOCAL_INC_FRAC``, ``LOCAL_INC_NS``, ``TRIM``, ``SET_NS`` and
@@ -766,8 +774,8 @@ modelled. A register that a reset clears between edges already fails the
 proof, which is the case that could go metastable on silicon. The bmc took
 87 s and 97 s in two runs on the shared machine.
 
-Each setup has one planted bug in ``dv/formal/planted_bugs.tsv``, and its
-proof must fail on it.
+Each setup has one planted bug in ``dv/formal/planted_bugs.tsv``, and
+``reset`` has two. Each proof must fail on its bugs.
 
 .. list-table::
    :header-rows: 1
@@ -793,6 +801,10 @@ proof must fail on it.
      - ``reset:bmc``
      - The clock unit is also reset by ``rst_n``
      - fails at step 10 (``time_continues_a``)
+   * - P11
+     - ``reset:bmc``
+     - The servo asks for no increment job after a core reset
+     - fails at step 12 (``rate_for_local_inc_a``)
    * - P9
      - ``service:bmc``
      - The Sync receipt job starts at the second step of its program
@@ -810,7 +822,8 @@ service cover at 68 s, then the reset bmc at 36 s and the clock proof at
 26 s. The rest took 3 s or less each. Under ``make -j2 formal`` the same
 tasks took within 5 s of these times, and the whole run with the port's
 setups passed in 13.7 minutes. These times were taken before the
-``reset_edge`` setup was added.
+``reset_edge`` setup was added. At its present depth of 36 cycles the reset
+bmc took 94 s and 103 s in two runs beside one or two other tasks.
 
 The proofs leave out some of the Arithmetic section. The wait bounds (420
 cycles for a plain job and 190 for the urgent ones at eight ports) are not
