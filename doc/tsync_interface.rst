@@ -306,8 +306,9 @@ Requests that meet
   1, and an ``IRQ_STATUS`` event and a clear of the same bit leave it set.
 * A ``TRIM`` write is taken even while the servo still works on the previous
   trim. The synchronized clock ends with the rate of the last ``TRIM``
-  written. Whether an earlier value is in force for a time in between is not
-  defined.
+  written, unless a reset on ``rst_n`` drops it before its rate reaches the
+  clock unit (see the specification, Resets). Whether an earlier value is in
+  force for a time in between is not defined.
 * A ``TIME_CAPTURE`` takes both clocks and the step count of one edge. If a
   step of the synchronized clock lands on that edge, the captured time and
   ``CAP_STEPS`` both include it, and if it lands later neither does, so a

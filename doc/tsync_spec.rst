@@ -741,6 +741,15 @@ job is issued in cycle *R* + 2, as for a write set up in cycle *R*, and the
 new synchronized increment is in force from edge *R* + 27. A ``LOCAL_INC_NS`` or ``TRIM`` write set up in cycle *R*
 takes the place of this job, and a later one waits for its answer.
 
+A ``TRIM`` write is not carried over a reset in this way, because its rate
+reaches the clock unit only with its job's answer. For a write set up in
+cycle *S* the servo asks for the new rate in cycle *S* + 23 on an idle
+arithmetic unit, and the trim is dropped if the core enters reset at edge
+*S* + 23 or earlier. The clock unit then keeps the rate it had, the refresh
+loads that rate again, and ``TRIM`` reads its reset value, so the host must
+write it again. For example, with ``rst_n`` falling in cycle *S* + *j*, the
+trim is dropped for *j* up to 21 and kept from 22 on.
+
 The clock unit's request registers sample strobes from the registers and
 the servo at every edge, and those strobes are reset by ``rst_n``. We
 therefore take ``rst_n`` in through two flops that also assert on the clock,

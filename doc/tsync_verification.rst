@@ -801,7 +801,7 @@ Each setup has one planted bug in ``dv/formal/planted_bugs.tsv``, and
      - ``reset:bmc``
      - The clock unit is also reset by ``rst_n``
      - fails at step 10 (``time_continues_a``)
-   * - P11
+   * - P12
      - ``reset:bmc``
      - The servo asks for no increment job after a core reset
      - fails at step 12 (``rate_for_local_inc_a``)
