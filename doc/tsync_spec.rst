@@ -733,13 +733,16 @@ without a jump and the ports see no step.
 
 Such a reset can cut the increment job of a new local increment that the
 clock unit has already taken, for example when ``rst_n`` falls just after a
-``LOCAL_INC_NS`` write. After every release the servo therefore asks for one
-increment job from the clock unit's own local increment and rate, and loads
-its answer with that same rate. The synchronized increment is then
-``LOCAL_INC`` times (1 + y) again. With *R* the first cycle out of reset, the
-job is issued in cycle *R* + 2, as for a write set up in cycle *R*, and the
-new synchronized increment is in force from edge *R* + 27. A ``LOCAL_INC_NS`` or ``TRIM`` write set up in cycle *R*
-takes the place of this job, and a later one waits for its answer.
+``LOCAL_INC_NS`` write. After every release the servo therefore refreshes
+the synchronized increment with one increment job from the clock unit's own
+local increment and rate, and loads the answer with that same rate. The
+synchronized increment is then ``LOCAL_INC`` times (1 + y) again. With *R*
+the first cycle out of reset, the job is issued in cycle *R* + 2, as for a
+write set up in cycle *R*, and the new synchronized increment is in force
+from edge *R* + 27. A ``LOCAL_INC_NS`` or ``TRIM`` write set up in cycle *R*
+takes the place of the refresh, and a later one waits for its answer. If the
+clock unit is in reset too, the refresh waits until the servo sees it
+running again.
 
 A ``TRIM`` write is not carried over a reset in this way, because its rate
 reaches the clock unit only with its job's answer. For a write set up in
