@@ -322,7 +322,8 @@ edges. A new local increment is taken with the same latency, so the local
 clock advances by it from edge *S* + 6 on. The synchronized increment
 follows it through an increment job, from edge *S* + 27 on an idle
 arithmetic unit, and until then the two clocks run at different rates with y
-unchanged.
+unchanged. When a reset on ``rst_n`` cuts that job, the servo asks for it
+again after the release, as the specification's Resets section describes.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -331,8 +332,9 @@ Requests that meet
   1, and an ``IRQ_STATUS`` event and a clear of the same bit leave it set.
 * A ``TRIM`` write is taken even while the servo still works on the previous
   trim. The synchronized clock ends with the rate of the last ``TRIM``
-  written. Whether an earlier value is in force for a time in between is not
-  defined.
+  written, unless a reset on ``rst_n`` drops it before its rate reaches the
+  clock unit (see the specification, Resets). Whether an earlier value is in
+  force for a time in between is not defined.
 * A ``TIME_CAPTURE`` takes both clocks and the step count of one edge. If a
   step of the synchronized clock lands on that edge, the captured time and
   ``CAP_STEPS`` both include it, and if it lands later neither does, so a
