@@ -797,8 +797,8 @@ must fail on it. ``reset_edge`` has one for each reset, and ``reset`` has two.
      - fails at step 4 (``places_shown_a``)
    * - P6
      - ``clock:prove``
-     - The synchronized accumulator takes a step straight from the request,
-       one edge early
+     - The synchronized accumulator takes a step's kind straight from the
+       request, one edge early
      - fails at step 4 (``sync_advance_a``)
    * - P7
      - ``msg:prove``

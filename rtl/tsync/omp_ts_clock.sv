@@ -27,10 +27,11 @@ module omp_ts_clock
   localparam int unsigned PtpNsPad = 32 - NsWidth;
 
   // Requests
-  omp_ts_inc_t  local_inc_q;
-  omp_ts_inc_t  sync_inc_q;
-  omp_ts_rate_t rate_q;
-  omp_ts_step_t step_q;
+  omp_ts_inc_t       local_inc_q;
+  omp_ts_inc_t       sync_inc_q;
+  omp_ts_rate_t      rate_q;
+  omp_ts_step_t      step_q;
+  omp_ts_step_mode_t step_mode_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -38,6 +39,7 @@ module omp_ts_clock
       sync_inc_q  <= ResetInc;
       rate_q      <= '0;
       step_q      <= '0;
+      step_mode_q <= '0;
     end else begin
       if (inc_load_i.valid) begin
         local_inc_q <= inc_load_i.inc;
@@ -46,7 +48,8 @@ module omp_ts_clock
         sync_inc_q <= rate_load_i.sync_inc;
         rate_q     <= rate_load_i.rate;
       end
-      step_q <= step_i;
+      step_q      <= step_i;
+      step_mode_q <= step_mode(step_i.valid, step_i.set, step_i.negative);
     end
   end
 
@@ -62,6 +65,7 @@ module omp_ts_clock
       .rst_ni(rst_ni),
       .inc_i (local_inc_q),
       .step_i('0),
+      .mode_i('0),
       .time_o(local_time)
   );
 
@@ -73,6 +77,7 @@ module omp_ts_clock
       .rst_ni(rst_ni),
       .inc_i (sync_inc_q),
       .step_i(step_q),
+      .mode_i(step_mode_q),
       .time_o(sync_time)
   );
 

@@ -12,13 +12,14 @@ module omp_ts_clock_acc
     parameter omp_ts_inc_t ResetInc = '0,
     parameter bit          Stepped  = 1'b1
 ) (
-    input  logic          clk_i,
-    input  logic          rst_ni,
+    input  logic              clk_i,
+    input  logic              rst_ni,
     // Increment and step of edge n+3 in cycle n
-    input  omp_ts_inc_t   inc_i,
-    input  omp_ts_step_t  step_i,
+    input  omp_ts_inc_t       inc_i,
+    input  omp_ts_step_t      step_i,
+    input  omp_ts_step_mode_t mode_i,
     // Time of edge n+1 in cycle n
-    output omp_ts_clock_t time_o
+    output omp_ts_clock_t     time_o
 );
 
   localparam int unsigned NumWraps = Stepped ? 3 : 2;
@@ -30,14 +31,16 @@ module omp_ts_clock_acc
   localparam int unsigned FracSumWidth = FracWidth + CarryWidth;
   localparam logic signed [CandWidth-1:0] Billion = CandWidth'(NsPerSecond);
 
-  // Step decode
+  // Step kind. It comes decoded from its own register, because the three
+  // flags select every bit of the step operands and their fan-out sits in
+  // front of the candidate adds.
   logic setting;
   logic adding;
   logic negative;
 
-  assign setting  = Stepped && step_i.valid && step_i.set;
-  assign adding   = Stepped && step_i.valid && !step_i.set;
-  assign negative = adding && step_i.negative;
+  assign setting  = Stepped && mode_i.set;
+  assign adding   = Stepped && mode_i.add;
+  assign negative = Stepped && mode_i.negative;
 
   // Fraction, one cycle ahead
   logic [   FracWidth-1:0] step_frac;
@@ -205,6 +208,10 @@ module omp_ts_clock_acc
   assert property (@(posedge clk_i) disable iff (!rst_ni) !set_q |-> in_range[0]);
   one_candidate_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !set_q |-> $onehot(chosen));
+  mode_matches_step_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mode_i == step_mode(
+      step_i.valid, step_i.set, step_i.negative
+  ));
   step_normalized_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       step_i.valid |-> 32'(step_i.value.ns) < NsPerSecond);

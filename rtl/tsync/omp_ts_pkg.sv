@@ -100,6 +100,17 @@ package omp_ts_pkg;
     omp_ts_stamp_t value;
   } omp_ts_step_t;
 
+  // A step's kind, decoded a cycle ahead of the accumulator
+  typedef struct packed {
+    logic set;
+    logic add;
+    logic negative;
+  } omp_ts_step_mode_t;
+
+  function automatic omp_ts_step_mode_t step_mode(logic valid, logic set, logic negative);
+    return '{set: valid && set, add: valid && !set, negative: valid && !set && negative};
+  endfunction
+
   // New rate of the synchronized clock: y and the increment it gives
   typedef struct packed {
     logic         valid;

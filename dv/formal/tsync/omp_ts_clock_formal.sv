@@ -45,6 +45,7 @@ module omp_ts_clock_formal
       || (u_dut.u_clock_check.local_inc_q[0] == u_dut.local_inc_q
       && u_dut.u_clock_check.sync_inc_q[0] == u_dut.sync_inc_q
       && u_dut.u_clock_check.step_q[0] == u_dut.step_q
+      && u_dut.step_mode_q == step_mode(u_dut.step_q.valid, u_dut.step_q.set, u_dut.step_q.negative)
       && u_dut.u_clock_check.step_q[1].valid == u_dut.step_landing_q));
 
   // Reachability: a backward step landing across a second, a set followed
