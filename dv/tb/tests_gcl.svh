@@ -2633,6 +2633,269 @@ task automatic gcl_test_step_random(input bit replay);
            label, gcl_steps.size(), frames.size(), near_step, excused_count);
 endtask
 
+// Steps across a ladder of short entries
+
+localparam longint GclLadderCycleNs = 6000;
+localparam longint GclLadderEntryNs = 100;
+localparam longint GclLadderLeadNs = 60;
+localparam longint GclLadderLandNs = 70;
+localparam int unsigned GclLadderWatchCycles = 40;
+localparam int unsigned GclRestartSettleCycles = 16;
+
+// Far enough from zero that a step back keeps the time positive
+localparam longint GclStepEpochNs = 64'd1_700_000_000_000_000_000 + 500_000_000;
+
+typedef struct {
+  int unsigned cycle;
+  longint ns;
+  logic [7:0] gates;
+} gcl_sample_t;
+
+gcl_sample_t gcl_samples[$];
+bit gcl_sampling;
+int unsigned gcl_sampler_id;
+
+// Gates and time at every falling edge until gcl_sampling clears. The
+// sampler is forked by the test, not a static process, so that the random
+// streams of the other tests stay as they were.
+task automatic gcl_sample_start();
+  int unsigned id;
+  gcl_samples.delete();
+  gcl_sampling = 1'b1;
+  gcl_sampler_id++;
+  id = gcl_sampler_id;
+  fork
+    forever begin
+      @(negedge clk);
+      if (!gcl_sampling || id != gcl_sampler_id) break;
+      gcl_samples.push_back('{cycle: cycle, ns: now_ns(), gates: tx_gate_state});
+    end
+  join_none
+endtask
+
+// Gates 0x01 to 0x80 for 100 ns each, then all open to the cycle end
+function automatic void gcl_list_ladder(output gcl_entry_t main_list[$]);
+  for (int i = 0; i < 8; i++)
+    main_list.push_back(omp_ref_pkg::set_gates(8'(1 << i), 64'(GclLadderEntryNs)));
+  main_list.push_back(omp_ref_pkg::set_gates(8'hFF, 64'(GclLadderCycleNs - 8 * GclLadderEntryNs)));
+endfunction
+
+task automatic gcl_ladder_setup(input int unsigned latency);
+  gcl_entry_t main_list[$];
+  gcl_entry_t subs[16][$];
+  longint cct;
+  set_time(GclStepEpochNs);
+  gcl_setup(gcl_speed, latency, 8'hFF);
+  gcl_empty_subs(subs);
+  gcl_list_ladder(main_list);
+  gcl_load(main_list, subs, GclLadderCycleNs, 0);
+  gcl_recording = 1'b1;
+  gcl_change(gcl_align(now_ns() + 25_000, 1000), cct);
+  gcl_wait_until(cct + GclLadderCycleNs);
+endtask
+
+// RESTARTING polled until it clears. Returns the cycle of the read that saw
+// it low.
+task automatic gcl_wait_restart_end(input string label, output int unsigned end_cycle);
+  logic [31:0] status;
+  bit seen_high;
+  int unsigned limit_cycle;
+  seen_high = 1'b0;
+  limit_cycle = cycle + GclWireRestartCycles;
+  forever begin
+    reg_read(RegGclStatus, status);
+    if (status[2]) seen_high = 1'b1;
+    else if (seen_high) break;
+    if (cycle > limit_cycle) break;
+  end
+  end_cycle = cycle;
+  if (!seen_high || status[2])
+    tb_fail($sformatf("%s: RESTARTING %s", label, seen_high ? "stays high" : "never seen"));
+endtask
+
+function automatic bit gcl_state_in(input logic [7:0] gates, input bit [7:0] states[$]);
+  foreach (states[i]) if (gates === states[i]) return 1'b1;
+  return 1'b0;
+endfunction
+
+function automatic int gcl_sample_index(input int unsigned at_cycle);
+  foreach (gcl_samples[i]) if (gcl_samples[i].cycle == at_cycle) return i;
+  return -1;
+endfunction
+
+// One step from 60 ns before a ladder cycle start to 70 ns before entry
+// k + 1, skipping whole cycles as asked. With restart set the step is above
+// STEP_THRESHOLD and the entry in force is judged from the restart's first
+// gate change on. Returns the cycle, counted from cycle 0, in which the state
+// in force first stood on tx_gate_state_o.
+task automatic gcl_ladder_trial(input int k, input int unsigned skip_cycles, input bit restart,
+                                output int shown);
+  longint times[$];
+  bit [7:0] states[$];
+  bit [7:0] allowed[$];
+  longint latency;
+  longint start_ns;
+  longint jump;
+  int unsigned last_old;
+  int unsigned restart_end;
+  int unsigned from_cycle;
+  int first;
+  gcl_step_t step;
+  bit [7:0] in_force;
+  string label;
+
+  latency = longint'(gcl_latency);
+  label = $sformatf("ladder_%s_lat%0d_k%0d_skip%0d%s", gcl_speed_text(gcl_speed), gcl_latency, k,
+                    skip_cycles, restart ? "_restart" : "");
+  shown = -1;
+
+  // Next cycle start at least 3 us ahead on the wire
+  gcl_ref.changes_between(now_ns() + latency + 3000,
+                          now_ns() + latency + 3000 + GclLadderCycleNs, times, states);
+  start_ns = 0;
+  foreach (times[i]) if (start_ns == 0 && states[i] == 8'h01) start_ns = times[i];
+  if (start_ns == 0) begin
+    tb_fail($sformatf("%s: no cycle start ahead", label));
+    return;
+  end
+  jump = longint'(skip_cycles) * GclLadderCycleNs + longint'(k) * GclLadderEntryNs -
+      GclLadderLandNs + GclLadderLeadNs;
+
+  @(negedge clk);
+  last_old = cycle + gcl_cycles_until(start_ns - latency - GclLadderLeadNs) - 1;
+  while (cycle + 4 < last_old) @(negedge clk);
+  gcl_sample_start();
+  while (cycle < last_old) @(negedge clk);
+  gcl_changes.delete();
+  gcl_step_now(jump);
+  step = gcl_steps[$];
+
+  // States that may stand before the one in force: the old one and the
+  // entries passed
+  allowed.push_back(gcl_ref.gates_at(step.before_ns + latency));
+  gcl_ref.changes_between(step.before_ns + latency, step.after_ns + latency, times, states);
+  foreach (states[i]) allowed.push_back(states[i]);
+  in_force = gcl_ref.gates_at(step.after_ns + latency);
+  if (times.size() < k)
+    tb_fail($sformatf("%s: the step passed %0d entries, not %0d", label, times.size(), k));
+
+  // Restart: the gates hold until its first change
+  from_cycle = step.cycle;
+  if (restart) begin
+    gcl_wait_restart_end(label, restart_end);
+    gcl_ref.time_step(step.before_ns + latency, step.after_ns + latency + GclRestartLeadNs);
+    foreach (gcl_samples[i]) begin
+      if (gcl_samples[i].cycle >= step.cycle + GclRestartSettleCycles && i > 0 &&
+          gcl_samples[i].gates !== gcl_samples[i-1].gates) begin
+        from_cycle = gcl_samples[i].cycle;
+        break;
+      end
+    end
+    if (from_cycle == step.cycle) begin
+      tb_fail($sformatf("%s: no gate change after the restart", label));
+      gcl_sampling = 1'b0;
+      return;
+    end
+  end
+  wait_cycles(GclLadderWatchCycles);
+  gcl_sampling = 1'b0;
+
+  // The state in force by cycle 2, judged at the end of cycle 2 with the
+  // usual two cycles for an entry that falls due meanwhile
+  first = gcl_sample_index(from_cycle + GclTimingLimit);
+  if (first < 0) begin
+    tb_fail($sformatf("%s: cycle %0d not sampled", label, from_cycle + GclTimingLimit));
+    return;
+  end
+  if (restart) begin
+    allowed.delete();
+    for (int j = 0; j <= int'(GclTimingLimit); j++)
+      allowed.push_back(gcl_ref.gates_at(gcl_samples[first-j].ns + latency));
+    in_force = gcl_ref.gates_at(gcl_samples[first].ns + latency);
+    if (!gcl_state_in(gcl_samples[first].gates, allowed))
+      tb_fail($sformatf(
+              "%s: gates %02h two cycles after the restart's first change at cycle %0d, the schedule has %02h",
+              label,
+              gcl_samples[first].gates,
+              int'(from_cycle) - int'(step.cycle),
+              in_force
+              ));
+  end else begin
+    if (gcl_samples[first].gates !== in_force)
+      tb_fail($sformatf(
+              "%s: gates %02h in cycle 2 after a step past %0d entries, the state in force is %02h",
+              label,
+              gcl_samples[first].gates,
+              k + 9 * int'(skip_cycles),
+              in_force
+              ));
+    allowed.push_back(in_force);
+    foreach (gcl_samples[i]) begin
+      if (gcl_samples[i].cycle < step.cycle || gcl_samples[i].cycle > from_cycle + GclTimingLimit)
+        continue;
+      if (!gcl_state_in(gcl_samples[i].gates, allowed))
+        tb_fail($sformatf(
+                "%s: gates %02h in cycle %0d, neither passed nor in force",
+                label,
+                gcl_samples[i].gates,
+                gcl_samples[i].cycle - step.cycle
+                ));
+    end
+  end
+  foreach (gcl_samples[i]) begin
+    if (gcl_samples[i].cycle >= from_cycle && gcl_samples[i].gates === in_force) begin
+      shown = int'(gcl_samples[i].cycle) - int'(from_cycle);
+      break;
+    end
+  end
+
+  // The entries after it at their times
+  gcl_wait_until(now_ns() + 8 * GclLadderEntryNs);
+  gcl_check_timing(label, gcl_samples[first].ns + 1, now_ns());
+  $display("gcl: %s: time %0d to %0d, gates %02h first in cycle %0d%s", label, step.before_ns,
+           step.after_ns, in_force, shown, restart ? " after the restart's first change" : "");
+endtask
+
+// Steps that pass 1 to 7 queued entries, and with a raised threshold whole
+// cycles more, or a restart whose entry in force is superseded at its apply
+task automatic gcl_test_step_ladder(input string mode);
+  int unsigned latency;
+  int unsigned threshold;
+  int unsigned skips[$];
+  int worst;
+  int shown;
+
+  if (!$value$plusargs("LATENCY=%d", latency)) latency = 0;
+  gcl_ladder_setup(latency);
+  if ($value$plusargs("THRESHOLD=%d", threshold)) apb_write(RegStepThreshold, threshold);
+  worst = 0;
+  case (mode)
+    "near": begin
+      for (int k = 1; k <= 7; k++) begin
+        gcl_ladder_trial(k, 0, 1'b0, shown);
+        if (shown > worst || shown < 0) worst = (shown < 0) ? 99 : shown;
+      end
+    end
+    "far": begin
+      skips = '{1, 3};
+      foreach (skips[i]) begin
+        for (int k = 2; k <= 7; k += 2) begin
+          gcl_ladder_trial(k, skips[i], 1'b0, shown);
+          if (shown > worst || shown < 0) worst = (shown < 0) ? 99 : shown;
+        end
+      end
+    end
+    default: begin
+      for (int k = 1; k <= 4; k++) begin
+        gcl_ladder_trial(k, 1, 1'b1, shown);
+        if (shown > worst || shown < 0) worst = (shown < 0) ? 99 : shown;
+      end
+    end
+  endcase
+  gcl_recording = 1'b0;
+  measure($sformatf("step_ladder_%s_cycles", mode), worst, GclTimingLimit);
+endtask
+
 task automatic run_gcl_test(input string name, output bit found);
   string stem;
   found = 1'b1;
@@ -2668,6 +2931,10 @@ task automatic run_gcl_test(input string name, output bit found);
     "gcl_step_fit": gcl_test_step_fit();
     "gcl_step_random": gcl_test_step_random(1'b0);
     "gcl_step_replay": gcl_test_step_random(1'b1);
+    "gcl_step_ladder": gcl_test_step_ladder("near");
+    "gcl_step_ladder_lat": gcl_test_step_ladder("near");
+    "gcl_step_ladder_far": gcl_test_step_ladder("far");
+    "gcl_step_ladder_restart": gcl_test_step_ladder("restart");
     default: found = 1'b0;
   endcase
 endtask
