@@ -2896,6 +2896,158 @@ task automatic gcl_test_step_ladder(input string mode);
   measure($sformatf("step_ladder_%s_cycles", mode), worst, GclTimingLimit);
 endtask
 
+// Backward steps shortly before an entry
+
+// One step back by back_ns, placed lead cycles before the first cycle whose
+// time plus the egress latency reaches the next entry. The entry must not
+// reach tx_gate_state_o before its time on the new time base. It must come
+// within two cycles of that time, or of the restart's end when it falls due
+// during a restart.
+task automatic gcl_back_trial(input int lead, input longint back_ns, input bit restart,
+                              output int late);
+  longint times[$];
+  bit [7:0] states[$];
+  longint latency;
+  longint due_ns;
+  longint next_ns;
+  bit [7:0] state_before;
+  bit [7:0] state_next;
+  int unsigned due_cycle;
+  int unsigned restart_end;
+  int unsigned limit_cycle;
+  int first_due;
+  int changed;
+  bit early;
+  gcl_step_t step;
+  string label;
+
+  latency = longint'(gcl_latency);
+  label = $sformatf("back_%s_lat%0d_step%0d_lead%0d", gcl_speed_text(gcl_speed), gcl_latency,
+                    back_ns, lead);
+  late = 0;
+
+  // Next entry at least 3 us ahead on the wire
+  gcl_ref.changes_between(now_ns() + latency + 3000, now_ns() + latency + 9000, times, states);
+  if (times.size() == 0) begin
+    tb_fail($sformatf("%s: no entry ahead", label));
+    return;
+  end
+  due_ns = times[0];
+  state_before = gcl_ref.gates_at(due_ns - 1);
+
+  @(negedge clk);
+  due_cycle = cycle + gcl_cycles_until(due_ns - latency);
+  while (cycle + 5 < due_cycle - lead) @(negedge clk);
+  gcl_sample_start();
+  while (cycle + 1 < due_cycle - lead) @(negedge clk);
+  gcl_step_now(-back_ns);
+  step = gcl_steps[$];
+  if (restart) begin
+    gcl_wait_restart_end(label, restart_end);
+    gcl_ref.time_step(step.before_ns + latency, step.after_ns + latency + GclRestartLeadNs);
+  end
+
+  // Next entry on the new time base
+  gcl_ref.changes_between(step.after_ns + latency, step.after_ns + latency + 9000, times, states);
+  if (times.size() == 0) begin
+    tb_fail($sformatf("%s: no entry after the step", label));
+    gcl_sampling = 1'b0;
+    return;
+  end
+  next_ns = times[0];
+  state_next = states[0];
+  gcl_wait_until(next_ns - latency + 40);
+  wait_cycles(4);
+  gcl_sampling = 1'b0;
+
+  // Old state up to the entry's time, then the entry
+  first_due = -1;
+  changed = -1;
+  early = 1'b0;
+  foreach (gcl_samples[i]) begin
+    bit due;
+    due = gcl_samples[i].cycle >= step.cycle && gcl_samples[i].ns + latency >= next_ns;
+    if (due && first_due < 0) first_due = i;
+    if (gcl_samples[i].gates === state_before) continue;
+    changed = i;
+    if (first_due < 0) begin
+      tb_fail($sformatf(
+              "%s: gates %02h in cycle %0d after the step, time %0d, the entry is due at %0d",
+              label,
+              gcl_samples[i].gates,
+              int'(gcl_samples[i].cycle) - int'(step.cycle),
+              gcl_samples[i].ns,
+              next_ns - latency
+              ));
+      early = 1'b1;
+    end else if (gcl_samples[i].gates !== state_next) begin
+      tb_fail($sformatf("%s: gates %02h when the schedule has %02h", label, gcl_samples[i].gates,
+                        state_next));
+    end
+    break;
+  end
+  if (early) return;
+  if (changed < 0 || first_due < 0) begin
+    tb_fail($sformatf("%s: gates %02h due at %0d never came", label, state_next, next_ns - latency));
+    late = 99;
+    return;
+  end
+  late = int'(gcl_samples[changed].cycle) - int'(gcl_samples[first_due].cycle);
+  limit_cycle = gcl_samples[first_due].cycle;
+  if (restart && restart_end > limit_cycle) limit_cycle = restart_end;
+  if (gcl_samples[changed].cycle > limit_cycle + GclTimingLimit)
+    tb_fail($sformatf("%s: gates %02h came %0d cycles after their time %0d", label, state_next,
+                      late, next_ns - latency));
+  $display("gcl: %s: time %0d to %0d, entry %02h due at %0d in cycle %0d, came in cycle %0d", label,
+           step.before_ns, step.after_ns, state_next, next_ns - latency,
+           int'(gcl_samples[first_due].cycle) - int'(step.cycle),
+           int'(gcl_samples[changed].cycle) - int'(step.cycle));
+endtask
+
+// Two entries of 3000 ns. Steps back below the threshold, or far above it,
+// from one to eight cycles before an entry falls due.
+task automatic gcl_test_step_back(input bit above);
+  gcl_entry_t main_list[$];
+  gcl_entry_t subs[16][$];
+  longint backs[$];
+  longint cct;
+  longint from_ns;
+  int unsigned latency;
+  int worst;
+  int late;
+
+  if (!$value$plusargs("LATENCY=%d", latency)) latency = 0;
+  set_time(GclStepEpochNs);
+  gcl_setup(gcl_speed, latency, 8'hFF);
+  gcl_empty_subs(subs);
+  main_list = '{omp_ref_pkg::set_gates(8'h0F, 3000), omp_ref_pkg::set_gates(8'hF0, 3000)};
+  gcl_load(main_list, subs, 6000, 0);
+  gcl_recording = 1'b1;
+  gcl_change(gcl_align(now_ns() + 25_000, 1000), cct);
+  gcl_wait_until(cct + 6000);
+  gcl_recording = 1'b0;
+
+  if (above) backs = '{300_000, 301_100, 1_250_000};
+  else backs = '{200, 450, 700, 900};
+  worst = 0;
+  foreach (backs[i]) begin
+    for (int lead = 1; lead <= 8; lead++) begin
+      gcl_back_trial(lead, backs[i], above, late);
+      if (late > worst) worst = late;
+    end
+  end
+
+  // The schedule runs on undisturbed
+  gcl_changes.delete();
+  from_ns = now_ns();
+  gcl_recording = 1'b1;
+  gcl_wait_until(from_ns + 2 * 6000);
+  gcl_recording = 1'b0;
+  gcl_check_timing($sformatf("back_%s_after", gcl_speed_text(gcl_speed)), from_ns, now_ns());
+  $display("gcl: step_back: latest entry %0d cycles after its time", worst);
+endtask
+
+
 task automatic run_gcl_test(input string name, output bit found);
   string stem;
   found = 1'b1;
@@ -2935,6 +3087,9 @@ task automatic run_gcl_test(input string name, output bit found);
     "gcl_step_ladder_lat": gcl_test_step_ladder("near");
     "gcl_step_ladder_far": gcl_test_step_ladder("far");
     "gcl_step_ladder_restart": gcl_test_step_ladder("restart");
+    "gcl_step_back": gcl_test_step_back(1'b0);
+    "gcl_step_back_lat": gcl_test_step_back(1'b0);
+    "gcl_step_back_far": gcl_test_step_back(1'b1);
     default: found = 1'b0;
   endcase
 endtask
