@@ -1619,6 +1619,118 @@ task automatic test_tx_disable_queued();
   end
 endtask
 
+// Tagged frames near Q_MAX_SDU 2047
+
+localparam int unsigned TxTagClass = 7;
+localparam int unsigned TxTagFunction = 5;
+localparam int unsigned TxTagMaxSdu = 2047;
+
+// A frame with a stated length that gets an R-tag, six bytes longer on the wire
+function automatic tb_frame tx_tagged_frame(input int unsigned len, inout int unsigned seq);
+  tb_frame frame;
+  frame = tx_long_frame(TxTagClass, len);
+  frame.len_valid = 1'b1;
+  frame.ct_eligible = 1'b1;
+  frame.seq_gen_valid = 1'b1;
+  frame.seq_gen_idx = TxTagFunction;
+  frame.wire_data = frame.data;
+  omp_cls_ref_pkg::insert_rtag(frame.wire_data, 16'(seq));
+  frame.expect_drop = len + 6 > TxTagMaxSdu;
+  seq++;
+  return frame;
+endfunction
+
+// DROP_SDU and DROP_ROOM of the tagged class against the drops of one phase,
+// both cleared for the next
+task automatic tx_tag_counts(input string label, input int unsigned sdu_drops,
+                             input int unsigned room_drops);
+  logic [31:0] value;
+  reg_read(RegDropSdu + 16'(4 * TxTagClass), value);
+  if (value != sdu_drops)
+    tb_fail($sformatf("%s: DROP_SDU[%0d] is %0d, expected %0d", label, TxTagClass, value,
+                      sdu_drops));
+  apb_write(RegDropSdu + 16'(4 * TxTagClass), 32'd0);
+  reg_read(RegDropRoom + 16'(4 * TxTagClass), value);
+  if (value != room_drops)
+    tb_fail($sformatf("%s: DROP_ROOM[%0d] is %0d, expected %0d", label, TxTagClass, value,
+                      room_drops));
+  apb_write(RegDropRoom + 16'(4 * TxTagClass), 32'd0);
+  $display("tag_sdu: %s: %0d frames over the limit, %0d that fit dropped for room", label,
+           sdu_drops, room_drops);
+endtask
+
+// Stated lengths of 2042 to 2047 pass Q_MAX_SDU once the tag is counted, so
+// every such frame counts in DROP_SDU, also when its queue is full. The
+// first phase fills the queue behind a closed gate, the second sends them
+// back to back between frames of 2030 to 2041 bytes that fit.
+task automatic test_tx_tag_sdu();
+  omp_speed_e speed;
+  int unsigned threshold;
+  int unsigned seq;
+  int unsigned sdu_drops;
+  int unsigned room_drops;
+  int unsigned missing;
+  tb_frame fitting[$];
+  int unsigned left_cycle[int unsigned];
+
+  speed = tx_speed_arg();
+  threshold = tx_plusarg("CT_THR", 0);
+  tx_set_speed(speed);
+  apb_write(RegEqCtrl, {8'd0, 8'(1 << TxTagClass), 8'(threshold), 8'h01});
+  apb_write(RegQMaxSdu + 16'(4 * TxTagClass), TxTagMaxSdu);
+  seq = 0;
+  sdu_drops = 0;
+  room_drops = 0;
+
+  // Full queue: two frames of 256 lines take the whole partition
+  apb_write(RegGclCtrl, {16'd0, 8'hFF & ~8'(1 << TxTagClass), 8'h01});
+  wait_cycles(20);
+  for (int unsigned n = 0; n < 2; n++) send_frame(tx_tagged_frame(2036 + 5 * n, seq));
+  for (int unsigned n = 0; n < 12; n++) begin
+    tb_frame frame;
+    frame = tx_tagged_frame(2042 + n % 6, seq);
+    sdu_drops++;
+    send_frame(frame);
+    if (n % 4 == 3) begin
+      frame = tx_tagged_frame(2036 + n % 6, seq);
+      frame.expect_drop = 1'b1;
+      room_drops++;
+      send_frame(frame);
+    end
+  end
+  while (!fabric_idle()) @(posedge clk);
+  wait_cycles(20);
+  tx_tag_counts("full queue", sdu_drops, room_drops);
+  apb_write(RegGclCtrl, 32'h0000_FF01);
+  wait_all_sent(400_000);
+
+  // Back to back, the queue often full. A frame that fits may be dropped
+  // for room, and then counts in DROP_ROOM.
+  sdu_drops = 0;
+  for (int unsigned n = 0; n < 24; n++) begin
+    tb_frame frame;
+    frame = tx_tagged_frame(2030 + n % 12, seq);
+    fitting.push_back(frame);
+    send_frame(frame);
+    frame = tx_tagged_frame(2042 + n % 6, seq);
+    sdu_drops++;
+    send_frame(frame);
+  end
+  tx_wait_quiet(speed, 4_000_000);
+  foreach (seen[i]) left_cycle[seen[i].id] = seen[i].end_cycle;
+  missing = 0;
+  foreach (fitting[i]) begin
+    if (left_cycle.exists(fitting[i].id)) continue;
+    if (expected.exists(fitting[i].id)) expected.delete(fitting[i].id);
+    missing++;
+  end
+  tx_tag_counts("back to back", sdu_drops, missing);
+  if (missing == fitting.size()) tb_fail("back to back: no frame left");
+  tx_expect_counter(RegUnderrun, 0, "UNDERRUN");
+  tx_expect_counter(RegCtError, 0, "CT_ERROR");
+  $display("tag_sdu: %0d of %0d frames that fit left", fitting.size() - missing, fitting.size());
+endtask
+
 task automatic run_tx_test(input string name, output bit found);
   found = 1'b1;
   if (name.substr(0, 8) == "tx_single") test_tx_single();
@@ -1644,5 +1756,6 @@ task automatic run_tx_test(input string name, output bit found);
   else if (name.substr(0, 10) == "tx_sdu_need") test_tx_sdu_need();
   else if (name.substr(0, 10) == "tx_sdu_zero") test_tx_sdu_zero();
   else if (name.substr(0, 16) == "tx_disable_queued") test_tx_disable_queued();
+  else if (name.substr(0, 9) == "tx_tag_sdu") test_tx_tag_sdu();
   else found = 1'b0;
 endtask
