@@ -102,6 +102,8 @@ package omp_tb_pkg;
     byte unsigned wire_data[$];
     int unsigned stall_after_words;
     int unsigned stall_cycles;
+    // Idle cycles the fabric leaves before word i, for the first few words
+    int unsigned word_gaps[$];
 
     // Scoreboard hints
     bit expect_drop;

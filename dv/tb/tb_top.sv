@@ -429,6 +429,8 @@ module tb_top;
           stall_left   = fab_current.stall_cycles;
           stalled_once = 1'b1;
         end
+        if (fab_current != null && word_index < fab_current.word_gaps.size())
+          stall_left += fab_current.word_gaps[word_index];
       end
 
       // Frame dropped by a reset, and with it the word on offer

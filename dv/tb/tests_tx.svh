@@ -1731,6 +1731,46 @@ task automatic test_tx_tag_sdu();
   $display("tag_sdu: %0d of %0d frames that fit left", fitting.size() - missing, fitting.size());
 endtask
 
+// Cut-through express frames whose first words come with gaps. The first
+// pattern is that of a trace at 2.5 Gb/s, with words 0 to 3 handed over two,
+// five and seven cycles apart. Every frame must leave whole, without
+// UNDERRUN, and the MAC merge's assertions must hold.
+task automatic test_tx_ct_first();
+  omp_speed_e speed;
+  int unsigned threshold;
+  int unsigned patterns[3][$];
+
+  speed = tx_speed_arg();
+  threshold = tx_plusarg("CT_THR", 2);
+  tx_set_speed(speed);
+  apb_write(RegEqCtrl, {8'd0, 8'h01, 8'(threshold), 8'h01});
+  patterns[0] = '{0, 1, 4, 6};
+  patterns[1] = '{0, 0, 5, 6, 2};
+  patterns[2] = '{0, 3, 1, 8};
+
+  // Each frame alone on an idle link, one cycle later than the one before,
+  // so that the gaps meet every write slot and clock enable phase. At
+  // 1 Gb/s the gaps grow with the longer preamble.
+  for (int unsigned n = 0; n < 16; n++) begin
+    tb_frame frame;
+    frame = make_frame(0, 1312);
+    frame.ct_eligible = 1'b1;
+    frame.len_valid = (n % 4 != 3);
+    for (int i = 0; i < patterns[n%3].size(); i++)
+      frame.word_gaps.push_back(speed == Speed1G ? patterns[n%3][i] * 5 / 2 : patterns[n%3][i]);
+    fabric_gap_percent = (n >= 8) ? 20 : 0;
+    wait_cycles(n);
+    send_frame(frame);
+    wait_all_sent(20_000);
+    if (expected.exists(frame.id)) expected.delete(frame.id);
+    tx_wait_quiet(speed, 20_000);
+  end
+  fabric_gap_percent = 0;
+  tx_expect_counter(RegUnderrun, 0, "UNDERRUN");
+  tx_expect_counter(RegCtError, 0, "CT_ERROR");
+  tx_expect_counter(RegTxExpress, 16, "TX_EXPRESS");
+endtask
+
 task automatic run_tx_test(input string name, output bit found);
   found = 1'b1;
   if (name.substr(0, 8) == "tx_single") test_tx_single();
@@ -1757,5 +1797,6 @@ task automatic run_tx_test(input string name, output bit found);
   else if (name.substr(0, 10) == "tx_sdu_zero") test_tx_sdu_zero();
   else if (name.substr(0, 16) == "tx_disable_queued") test_tx_disable_queued();
   else if (name.substr(0, 9) == "tx_tag_sdu") test_tx_tag_sdu();
+  else if (name.substr(0, 10) == "tx_ct_first") test_tx_ct_first();
   else found = 1'b0;
 endtask
