@@ -17,6 +17,7 @@ module omp_eq_mgr
     input  logic                           rst_ni,
     input  omp_eq_ctrl_t                   ctrl_i,
     input  fab_req_t                       fab_req_i,
+    input  logic                           fab_len_carry_i,
     output fab_rsp_t                       fab_rsp_o,
     output omp_head_t     [NumClasses-1:0] head_o,
     input  omp_start_t    [   NumMacs-1:0] start_i,
@@ -34,6 +35,7 @@ module omp_eq_mgr
   localparam int unsigned LinesPerSlotLog2 = 3;
   localparam int unsigned PrefetchLines = 4;
   localparam int unsigned StartLines = 2;
+  localparam int unsigned CutThroughMinLines = 2;
 
   // Descriptor as kept in RAM and in the head flops
   typedef struct packed {
@@ -155,6 +157,7 @@ module omp_eq_mgr
       .ct_enable_i   (ctrl_i.ct_enable),
       .run_i         (run_q),
       .fab_req_i     (fab_req_i),
+      .len_carry_i   (fab_len_carry_i),
       .ready_o       (fab_ready),
       .free_lines_i  (free_q),
       .desc_avail_i  (slot_avail),
@@ -435,7 +438,11 @@ module omp_eq_mgr
   logic thr_met;
   omp_head_t [NumClasses-1:0] head_q_out;
 
-  assign thr_met = {open_lines_q, 1'b0} >= (FrameLinesWidth + 1)'(ctrl_i.ct_threshold);
+  // An open frame's reader stays a line behind its writer, so we wait for
+  // the second line whatever the threshold. The first word is then readable
+  // as soon as the frame starts, as it is for a whole frame.
+  assign thr_met = {open_lines_q, 1'b0} >= (FrameLinesWidth + 1)'(ctrl_i.ct_threshold)
+      && open_lines_q >= FrameLinesWidth'(CutThroughMinLines);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
