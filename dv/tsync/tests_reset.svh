@@ -2,6 +2,8 @@
 task automatic run_reset_test(input string name, output bit found);
   found = 1'b1;
   if (test_name_is(name, "ts_reset_core_sync")) reset_core_sync_test();
+  else if (test_name_is(name, "ts_reset_inc_race")) reset_inc_race_test(1'b0);
+  else if (test_name_is(name, "ts_reset_trim_race")) reset_inc_race_test(1'b1);
   else if (test_name_is(name, "ts_reset_time_sync")) reset_time_sync_test();
   else if (test_name_is(name, "ts_reset_core")) reset_core_test();
   else if (test_name_is(name, "ts_reset_time")) reset_time_test();
@@ -778,5 +780,226 @@ task automatic reset_rate_job_test();
     regs_write_ok(c, RegTrim, 32'd0, "TRIM of zero between rounds");
     wait_cycles(c, 300);
     clock_expect_rate(c, 0, $sformatf("round %0d, trim of zero", i));
+  end
+endtask
+
+// Increments racing rst_n
+localparam int unsigned RaceLastOffset = 24;
+localparam int unsigned RaceSettleCycles = 64;
+localparam int unsigned RaceRateCycles = 4000;
+
+// APB write with its setup phase in the cycle that the last edge started.
+// The host drops the transfer once the core is in reset, as a host reset
+// with the core would.
+task automatic race_write_from(input int c, input logic [15:0] addr, input logic [31:0] data,
+                               output bit completed, output logic slverr);
+  omp_apb_req_t req;
+  req = '{
+      psel: 1'b1,
+      penable: 1'b0,
+      pwrite: 1'b1,
+      paddr: addr,
+      pwdata: data,
+      pstrb: 4'hF,
+      pprot: 3'd0
+  };
+  completed = 1'b0;
+  slverr = 1'b0;
+  apb_req[c] <= req;
+  wait_edge(c);
+  req.penable = 1'b1;
+  apb_req[c] <= req;
+  forever begin
+    wait_edge(c);
+    if (apb_rsp[c].pready === 1'b1) begin
+      completed = 1'b1;
+      slverr = apb_rsp[c].pslverr;
+      break;
+    end
+    if (core_in_reset(c, edge_count[c] - 1)) break;
+  end
+  apb_req[c] <= '0;
+endtask
+
+// A write set up in cycle S with rst_n falling in cycle S + offset and
+// rising 4 to 22 cycles later. Returns once the core is out of reset.
+task automatic race_write_reset(input int c, input logic [15:0] addr, input logic [31:0] data,
+                                input int unsigned offset, output longint setup_cycle,
+                                output longint release_cycle);
+  bit completed;
+  logic slverr;
+  int unsigned hold;
+  longint reset_cycle;
+  hold = $urandom_range(4, 22);
+  while (apb_busy[c]) wait_edge(c);
+  apb_busy[c] = 1'b1;
+  wait_edge(c);
+  setup_cycle = edge_count[c];
+  fork
+    race_write_from(c, addr, data, completed, slverr);
+    begin
+      wait_until_edge(c, setup_cycle + offset);
+      assert_reset(c, 1'b1, 1'b0);
+      reset_cycle = edge_count[c];
+      wait_cycles(c, hold);
+      release_reset(c, 1'b1, 1'b0, release_cycle);
+    end
+  join
+  apb_busy[c] = 1'b0;
+  $display("write of 0x%08h to 0x%03h set up in cycle %0d, rst_n low in cycle %0d (S + %0d) to %0d",
+           data, addr, setup_cycle, reset_cycle, reset_cycle - setup_cycle, release_cycle);
+  tb_check(reset_cycle == setup_cycle + offset, $sformatf("rst_n fell in cycle S + %0d, meant S + %0d",
+                                                          reset_cycle - setup_cycle, offset));
+
+  // A write whose first access cycle is the reset's cycle or the next one
+  // never completes
+  tb_check(completed == (offset >= 2) && !slverr, $sformatf(
+           "write to 0x%03h with rst_n falling in S + %0d: completed %0b, PSLVERR %0b", addr, offset,
+           completed, slverr));
+  wait_out_of_reset(c);
+endtask
+
+// SYNC_INC until it reads the expected increment or the settle time is up,
+// then every clock register
+task automatic race_expect_clock(input int c, input longint release_cycle, input logic [35:0] local_inc,
+                                 input logic signed [39:0] rate, input string what);
+  logic [31:0] frac;
+  logic [31:0] ns;
+  logic [31:0] values[7];
+  logic [35:0] sync_inc;
+  longint deadline;
+  longint settled;
+  sync_inc = regs_sync_increment(local_inc, rate);
+  deadline = release_cycle + 2 + RaceSettleCycles;
+  do begin
+    settled = edge_count[c] + 1;
+    reg_read(c, RegSyncIncFrac, frac);
+    reg_read(c, RegSyncIncNs, ns);
+  end while ({ns[3:0], frac} != sync_inc && edge_count[c] < deadline);
+  if ({ns[3:0], frac} == sync_inc) begin
+    $display("%s: SYNC_INC 0x%09h read in cycle %0d, %0d cycles after the release", what, sync_inc,
+             settled, settled - release_cycle);
+  end
+
+  reset_read_clock(c, values);
+  tb_check({values[1], values[0]} == {28'd0, local_inc}, $sformatf(
+           "%s: LOCAL_INC reads 0x%01h_%08h, expected 0x%09h", what, values[1], values[0], local_inc));
+  tb_check({values[3], values[2]} == {28'd0, sync_inc}, $sformatf(
+           "%s: SYNC_INC reads 0x%01h_%08h %0d cycles after the release, expected 0x%09h for LOCAL_INC 0x%09h and RATE 0x%010h",
+           what, values[3], values[2], edge_count[c] - release_cycle, sync_inc, local_inc, rate));
+  tb_check({values[5], values[4]} == {24'd0, rate}, $sformatf(
+           "%s: RATE reads 0x%02h_%08h, expected 0x%010h", what, values[5], values[4], rate));
+endtask
+
+// ptp_time_o over many cycles against an increment. The whole nanoseconds
+// shown differ from the exact advance by less than 1 ns.
+task automatic race_expect_rate(input int c, input logic [35:0] sync_inc, input string what);
+  omp_time_t first;
+  omp_time_t last;
+  logic signed [127:0] shown;
+  logic signed [127:0] exact;
+  logic signed [127:0] error;
+  wait_edge(c);
+  first = ptp_time[c];
+  wait_cycles(c, RaceRateCycles);
+  last = ptp_time[c];
+  shown = ((128'(last.sec) - 128'(first.sec)) * 1_000_000_000 + 128'(last.ns) - 128'(first.ns)) <<< 32;
+  exact = 128'(RaceRateCycles) * 128'(sync_inc);
+  error = shown - exact;
+  tb_check(error < (128'sd1 <<< 32) && error > -(128'sd1 <<< 32), $sformatf(
+           "%s: ptp_time_o advanced %0.3f ns in %0d cycles, %0.3f ns at SYNC_INC 0x%09h", what,
+           real'(shown) / TwoPow32, RaceRateCycles, real'(exact) / TwoPow32, sync_inc));
+endtask
+
+// The local clock from a capture
+task automatic race_expect_local(input int c, input string what);
+  longint captured_edge;
+  bit [127:0] local_time;
+  bit [127:0] sync_time;
+  bit [127:0] expected;
+  logic [7:0] steps;
+  clock_capture(c, captured_edge);
+  clock_read_capture(c, local_time, sync_time, steps);
+  expected = 128'(clock_model[c].time_at_edge(captured_edge));
+  tb_check((local_time >> 16) == (expected >> 16), $sformatf(
+           "%s: local capture of edge %0d is %s, expected %s", what, captured_edge,
+           regs_fine_text(local_time), regs_fine_text(expected)));
+endtask
+
+// A new local increment 2^23 to 2^25 units away from the one in force, so
+// that a stale synchronized increment shows on ptp_time_o within the rate
+// check
+function automatic logic [35:0] race_new_increment(input logic [35:0] present);
+  logic [35:0] distance;
+  distance = 36'($urandom_range(32'd1 << 23, 32'd1 << 25));
+  if (present > LocalIncReset) return present - distance;
+  return present + distance;
+endfunction
+
+// One core in grandmaster mode. A LOCAL_INC_NS write set up in cycle S
+// races rst_n falling in cycle S + j, for every j from 0 to 24. The write
+// reaches the clock unit from j = 1, and the synchronized increment must
+// follow it after the release. With a trim the rate in force is not zero,
+// and TRIM writes race the reset in the same way.
+task automatic reset_inc_race_test(input bit with_trim);
+  int c;
+  longint setup_cycle;
+  longint release_cycle;
+  logic [35:0] local_inc;
+  logic [35:0] new_inc;
+  logic signed [39:0] rate;
+  logic signed [39:0] new_rate;
+  logic [31:0] values[7];
+  string what;
+
+  if (!$test$plusargs("CORES=")) num_cores = 1;
+  c = 0;
+  ptp_check_on[c] = 1'b0;
+  harness_start();
+  regs_set_grandmaster(c, 1'b1);
+  local_inc = LocalIncReset;
+  rate = 0;
+  if (with_trim) begin
+    rate = 40'(int'($urandom_range(219_902_326, 989_560_464)));
+    if ($urandom_range(0, 1) == 1) rate = -rate;
+    regs_write_ok(c, RegTrim, 32'(rate), "TRIM before the races");
+    wait_cycles(c, 100);
+    clock_expect_rate(c, rate, "trim before the races");
+  end
+
+  // LOCAL_INC_NS against rst_n
+  for (int unsigned j = 0; j <= RaceLastOffset; j++) begin
+    what = $sformatf("LOCAL_INC with rst_n in S + %0d", j);
+    new_inc = race_new_increment(local_inc);
+    apb_write(c, RegLocalIncFrac, new_inc[31:0]);
+    race_write_reset(c, RegLocalIncNs, {28'd0, new_inc[35:32]}, j, setup_cycle, release_cycle);
+    if (j >= 1) begin
+      clock_model[c].set_increment(setup_cycle + 6, new_inc);
+      local_inc = new_inc;
+    end
+    race_expect_clock(c, release_cycle, local_inc, rate, what);
+    race_expect_local(c, what);
+    regs_set_grandmaster(c, 1'b1);
+    race_expect_rate(c, regs_sync_increment(local_inc, rate), what);
+  end
+
+  // TRIM against rst_n. A write that never completes must not load its
+  // rate. Once it completes its job may still be lost in the reset, so
+  // either rate is right as long as the increments agree with it.
+  if (with_trim) begin
+    for (int unsigned j = 0; j <= RaceLastOffset; j++) begin
+      what = $sformatf("TRIM with rst_n in S + %0d", j);
+      new_rate = 40'(int'($urandom_range(219_902_326, 989_560_464)));
+      if (rate > 0) new_rate = -new_rate;
+      race_write_reset(c, RegTrim, 32'(new_rate), j, setup_cycle, release_cycle);
+      wait_cycles(c, RaceSettleCycles);
+      reset_read_clock(c, values);
+      $display("%s: RATE 0x%02h_%08h after the release, TRIM 0x%010h, in force before 0x%010h", what,
+               values[5][7:0], values[4], new_rate, rate);
+      if ({values[5][7:0], values[4]} == new_rate && j >= 2) rate = new_rate;
+      race_expect_clock(c, release_cycle, local_inc, rate, what);
+      regs_set_grandmaster(c, 1'b1);
+      race_expect_rate(c, regs_sync_increment(local_inc, rate), what);
+    end
   end
 endtask
