@@ -6,6 +6,7 @@ task automatic run_reset_test(input string name, output bit found);
   else if (test_name_is(name, "ts_reset_trim_race")) reset_inc_race_test(1'b1);
   else if (test_name_is(name, "ts_reset_time_sync")) reset_time_sync_test();
   else if (test_name_is(name, "ts_reset_core")) reset_core_test();
+  else if (test_name_is(name, "ts_reset_time_edge")) reset_time_edge_test();
   else if (test_name_is(name, "ts_reset_time")) reset_time_test();
   else if (test_name_is(name, "ts_reset_first_access")) reset_first_access_test();
   else if (test_name_is(name, "ts_reset_rate_job")) reset_rate_job_test();
@@ -1002,4 +1003,122 @@ task automatic reset_inc_race_test(input bit with_trim);
       race_expect_rate(c, regs_sync_increment(local_inc, rate), what);
     end
   end
+endtask
+
+// time_rst_n between edges
+bit edge_watch_on;
+int unsigned edge_watch_cycles;
+int unsigned edge_watch_moves;
+omp_time_t edge_samples[longint];
+
+// ptp_time_o just after every edge and again just before the next one. The
+// first sample is taken 1 ps after the edge, past the update of the
+// registers that the edge clocks.
+task automatic edge_watch(input int c);
+  while (edge_watch_on) begin
+    omp_time_t settled;
+    longint cycle;
+    wait_edge(c);
+    cycle = edge_count[c];
+    #0.001;
+    settled = ptp_time[c];
+    edge_samples[cycle] = settled;
+    #(real'(clock_model[c].period_fs - 6000) / 1.0e6);
+    edge_watch_cycles++;
+    if (ptp_time[c] !== settled) begin
+      edge_watch_moves++;
+      if (edge_watch_moves <= ReportLimit) begin
+        tb_fail($sformatf("core %0d cycle %0d: ptp_time_o moved from %0d.%09d to %0d.%09d between edges",
+                          c, cycle, settled.sec, settled.ns, ptp_time[c].sec, ptp_time[c].ns));
+      end
+    end
+  end
+endtask
+
+// time_rst_n alone falls at a given fraction of a cycle and rises at
+// another. ptp_time_o must hold between edges, count on until the clock
+// unit enters reset, read zero until it restarts and then count from zero.
+task automatic edge_reset_round(input int c, input real fall_fraction, input real rise_fraction,
+                                input int unsigned hold);
+  longint fall_cycle;
+  longint rise_cycle;
+  longint first_zero;
+  longint zero_edge;
+  int unsigned wrong;
+  string what;
+
+  what = $sformatf("time_rst_n falling %0.0f%% into a cycle", fall_fraction * 100.0);
+  wait_edge(c);
+  fall_cycle = edge_count[c];
+  #(fall_fraction * real'(clock_model[c].period_fs) / 1.0e6);
+  time_rst_n[c] = 1'b0;
+  wait_cycles(c, hold);
+  rise_cycle = edge_count[c];
+  #(rise_fraction * real'(clock_model[c].period_fs) / 1.0e6);
+  time_rst_n[c] = 1'b1;
+  zero_edge = rise_cycle + 3;
+  wait_until_edge(c, zero_edge + 201);
+  $display("%s: low in cycles %0d to %0d", what, fall_cycle, rise_cycle);
+
+  // Counting until the first cycle at zero
+  first_zero = -1;
+  wrong = 0;
+  for (longint n = fall_cycle - 20; n < rise_cycle; n++) begin
+    omp_time_t expected;
+    if (edge_samples[n] == '0) begin
+      first_zero = n;
+      break;
+    end
+    expected = fine_to_time(clock_model[c].time_at_edge(n));
+    if (edge_samples[n] !== expected && wrong++ < 4) begin
+      tb_fail($sformatf("%s: ptp_time_o %0d.%09d in cycle %0d, expected %0d.%09d", what,
+                        edge_samples[n].sec, edge_samples[n].ns, n, expected.sec, expected.ns));
+    end
+  end
+  tb_check(first_zero > fall_cycle, $sformatf("%s: ptp_time_o first reads zero in cycle %0d, the fall's cycle is %0d",
+                                              what, first_zero, fall_cycle));
+  $display("%s: ptp_time_o reads zero from cycle %0d, the fall's cycle + %0d", what, first_zero,
+           first_zero - fall_cycle);
+
+  // Zero, then from zero again
+  if (first_zero < 0) first_zero = fall_cycle;
+  clock_model[c].reset_assert(first_zero);
+  clock_model[c].reset_release(zero_edge);
+  for (longint n = first_zero; n <= zero_edge + 200; n++) begin
+    omp_time_t expected;
+    expected = fine_to_time(clock_model[c].time_at_edge(n));
+    tb_check_count++;
+    if (edge_samples[n] !== expected && wrong++ < 4) begin
+      tb_fail($sformatf("%s: ptp_time_o %0d.%09d in cycle %0d, expected %0d.%09d (time_rst_n rose in cycle %0d)",
+                        what, edge_samples[n].sec, edge_samples[n].ns, n, expected.sec, expected.ns,
+                        rise_cycle));
+    end
+  end
+endtask
+
+// One core, both resets long released and the clock running
+task automatic reset_time_edge_test();
+  int c;
+  real fractions[$];
+
+  if (!$test$plusargs("CORES=")) num_cores = 1;
+  c = 0;
+  ptp_check_on[c] = 1'b0;
+  harness_start();
+  edge_watch_on = 1'b1;
+  fork
+    edge_watch(c);
+  join_none
+
+  fractions = '{0.95, 0.05, 0.25, 0.5, 0.8, 0.99};
+  repeat (2) fractions.push_back(real'($urandom_range(1, 99)) / 100.0);
+  foreach (fractions[i]) begin
+    wait_cycles(c, $urandom_range(300, 600));
+    edge_reset_round(c, fractions[i], real'($urandom_range(10, 90)) / 100.0, $urandom_range(4, 40));
+  end
+
+  edge_watch_on = 1'b0;
+  wait_cycles(c, 2);
+  $display("ptp_time_o between edges: %0d cycles watched, %0d moved", edge_watch_cycles, edge_watch_moves);
+  tb_check(edge_watch_cycles > 3000 && edge_watch_moves == 0, "ptp_time_o between edges");
 endtask
