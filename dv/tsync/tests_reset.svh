@@ -4,6 +4,7 @@ task automatic run_reset_test(input string name, output bit found);
   if (test_name_is(name, "ts_reset_core_sync")) reset_core_sync_test();
   else if (test_name_is(name, "ts_reset_inc_race")) reset_inc_race_test(1'b0);
   else if (test_name_is(name, "ts_reset_trim_race")) reset_inc_race_test(1'b1);
+  else if (test_name_is(name, "ts_reset_step_race")) reset_step_race_test();
   else if (test_name_is(name, "ts_reset_time_sync")) reset_time_sync_test();
   else if (test_name_is(name, "ts_reset_core")) reset_core_test();
   else if (test_name_is(name, "ts_reset_time_edge")) reset_time_edge_test();
@@ -1121,4 +1122,60 @@ task automatic reset_time_edge_test();
   wait_cycles(c, 2);
   $display("ptp_time_o between edges: %0d cycles watched, %0d moved", edge_watch_cycles, edge_watch_moves);
   tb_check(edge_watch_cycles > 3000 && edge_watch_moves == 0, "ptp_time_o between edges");
+endtask
+
+// The synchronized clock from a capture against the local model moved by
+// the steps that landed
+task automatic race_expect_steps(input int c, input bit [127:0] offset, input int unsigned steps,
+                                 input string what);
+  longint captured_edge;
+  bit [127:0] local_time;
+  bit [127:0] sync_time;
+  bit [127:0] expected;
+  logic [7:0] captured_steps;
+  clock_capture(c, captured_edge);
+  clock_read_capture(c, local_time, sync_time, captured_steps);
+  expected = 128'(clock_model[c].time_at_edge(captured_edge)) + offset;
+  tb_check((sync_time >> 16) == (expected >> 16) && captured_steps == 8'(steps), $sformatf(
+           "%s: synchronized capture of edge %0d is %s with %0d steps, expected %s with %0d", what,
+           captured_edge, regs_fine_text(sync_time), captured_steps, regs_fine_text(expected), steps));
+  reg_expect(c, RegStepCount, 32'(8'(steps)), $sformatf("STEP_COUNT, %s", what));
+endtask
+
+// TIME_CMD steps racing rst_n in the same way. The step reaches the clock
+// unit from j = 1 and must not land for j = 0.
+task automatic reset_step_race_test();
+  int c;
+  longint setup_cycle;
+  longint release_cycle;
+  bit [127:0] offset;
+  bit [127:0] staged;
+  int unsigned steps;
+  bit backward;
+  string what;
+
+  if (!$test$plusargs("CORES=")) num_cores = 1;
+  c = 0;
+  ptp_check_on[c] = 1'b0;
+  harness_start();
+  regs_set_grandmaster(c, 1'b1);
+  offset = 0;
+  steps = 0;
+
+  for (int unsigned j = 0; j <= RaceLastOffset; j++) begin
+    what = $sformatf("TIME_CMD with rst_n in S + %0d", j);
+    backward = j % 2 == 1 && offset > (128'd2_000_000 << 32);
+    staged = regs_time_fine(48'd0, 30'($urandom_range(1000, backward ? 999_999 : 2_999_999)),
+                            16'($urandom));
+    if (staged >= offset && backward) backward = 1'b0;
+    clock_stage(c, staged);
+    race_write_reset(c, RegTimeCmd, backward ? 32'd3 : 32'd2, j, setup_cycle, release_cycle);
+    if (j >= 1) begin
+      offset = backward ? offset - staged : offset + staged;
+      steps++;
+    end
+    race_expect_steps(c, offset, steps, what);
+    regs_set_grandmaster(c, 1'b1);
+    race_expect_rate(c, LocalIncReset, what);
+  end
 endtask
