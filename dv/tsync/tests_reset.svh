@@ -788,6 +788,7 @@ endtask
 // Increments racing rst_n
 localparam int unsigned RaceLastOffset = 24;
 localparam int unsigned RaceSettleCycles = 64;
+localparam int unsigned RaceRefreshEdge = 27;
 localparam int unsigned RaceRateCycles = 4000;
 
 // APB write with its setup phase in the cycle that the last edge started.
@@ -861,36 +862,87 @@ task automatic race_write_reset(input int c, input logic [15:0] addr, input logi
   wait_out_of_reset(c);
 endtask
 
-// SYNC_INC until it reads the expected increment or the settle time is up,
-// then every clock register
-task automatic race_expect_clock(input int c, input longint release_cycle, input logic [35:0] local_inc,
-                                 input logic signed [39:0] rate, input string what);
+// SYNC_INC and the other clock registers. With exact set, the read of
+// SYNC_INC has its first access cycle in due_cycle. Otherwise SYNC_INC is
+// read until it shows the expected increment, and a read whose first access
+// cycle is after due_cycle must show it.
+task automatic race_expect_clock(input int c, input longint due_cycle, input bit exact,
+                                 input logic [35:0] local_inc, input logic signed [39:0] rate,
+                                 input string what);
   logic [31:0] frac;
   logic [31:0] ns;
   logic [31:0] values[7];
   logic [35:0] sync_inc;
-  longint deadline;
-  longint settled;
+  logic slverr;
+  int unsigned wait_states;
+  longint first_access;
   sync_inc = regs_sync_increment(local_inc, rate);
-  deadline = release_cycle + 2 + RaceSettleCycles;
-  do begin
-    settled = edge_count[c] + 1;
-    reg_read(c, RegSyncIncFrac, frac);
-    reg_read(c, RegSyncIncNs, ns);
-  end while ({ns[3:0], frac} != sync_inc && edge_count[c] < deadline);
-  if ({ns[3:0], frac} == sync_inc) begin
-    $display("%s: SYNC_INC 0x%09h read in cycle %0d, %0d cycles after the release", what, sync_inc,
-             settled, settled - release_cycle);
+
+  while (apb_busy[c]) wait_edge(c);
+  apb_busy[c] = 1'b1;
+  if (exact) begin
+    tb_check(edge_count[c] < due_cycle - 1, $sformatf("%s: too late for a read in cycle %0d", what, due_cycle));
+    wait_until_edge(c, due_cycle - 1);
+  end else begin
+    wait_edge(c);
   end
+  do begin
+    first_access = edge_count[c] + 1;
+    apb_access_from(c, 1'b0, RegSyncIncFrac, 32'd0, frac, slverr, wait_states);
+    apb_access_from(c, 1'b0, RegSyncIncNs, 32'd0, ns, slverr, wait_states);
+  end while (!exact && {ns[3:0], frac} != sync_inc && first_access <= due_cycle);
+  apb_busy[c] = 1'b0;
+  tb_check({ns, frac} == {28'd0, sync_inc}, $sformatf(
+           "%s: SYNC_INC reads 0x%01h_%08h in cycle %0d (due %0d), expected 0x%09h for LOCAL_INC 0x%09h and RATE 0x%010h",
+           what, ns, frac, first_access, due_cycle, sync_inc, local_inc, rate));
 
   reset_read_clock(c, values);
   tb_check({values[1], values[0]} == {28'd0, local_inc}, $sformatf(
            "%s: LOCAL_INC reads 0x%01h_%08h, expected 0x%09h", what, values[1], values[0], local_inc));
   tb_check({values[3], values[2]} == {28'd0, sync_inc}, $sformatf(
-           "%s: SYNC_INC reads 0x%01h_%08h %0d cycles after the release, expected 0x%09h for LOCAL_INC 0x%09h and RATE 0x%010h",
-           what, values[3], values[2], edge_count[c] - release_cycle, sync_inc, local_inc, rate));
+           "%s: SYNC_INC reads 0x%01h_%08h later, expected 0x%09h", what, values[3], values[2], sync_inc));
   tb_check({values[5], values[4]} == {24'd0, rate}, $sformatf(
            "%s: RATE reads 0x%02h_%08h, expected 0x%010h", what, values[5], values[4], rate));
+endtask
+
+// Two captures after the release. If the synchronized increment changed
+// between them, it must have changed at due_edge. Each capture is exact to
+// 2^-16 ns, far below the difference of the two increments.
+task automatic race_expect_change(input int c, input longint due_edge, input logic [35:0] old_inc,
+                                  input logic [35:0] new_inc, input string what);
+  longint first_edge;
+  longint last_edge;
+  bit [127:0] local_time;
+  bit [127:0] first_time;
+  bit [127:0] last_time;
+  logic signed [127:0] advance;
+  logic [7:0] steps;
+  int fits;
+  longint found;
+
+  clock_capture(c, first_edge);
+  clock_read_capture(c, local_time, first_time, steps);
+  clock_capture(c, last_edge);
+  clock_read_capture(c, local_time, last_time, steps);
+  tb_check(first_edge < due_edge && last_edge >= due_edge, $sformatf(
+           "%s: captures of edges %0d and %0d do not span edge %0d", what, first_edge, last_edge, due_edge));
+  advance = last_time - first_time;
+
+  fits = 0;
+  found = -1;
+  for (longint e = first_edge + 1; e <= last_edge + 1; e++) begin
+    logic signed [127:0] error;
+    error = advance - (128'(e - 1 - first_edge) * 128'(old_inc) + 128'(last_edge - e + 1) * 128'(new_inc));
+    if (error < 128'sd65536 && error > -128'sd65536) begin
+      fits++;
+      found = e;
+    end
+  end
+  // A job that the reset did not cut has landed before both captures
+  if (old_inc == new_inc || (fits == 1 && found == first_edge + 1)) found = due_edge;
+  tb_check((fits == 1 || old_inc == new_inc) && found == due_edge, $sformatf(
+           "%s: synchronized captures of edges %0d and %0d fit %0d changes from 0x%09h to 0x%09h, at edge %0d, due at %0d",
+           what, first_edge, last_edge, fits, old_inc, new_inc, found, due_edge));
 endtask
 
 // ptp_time_o over many cycles against an increment. The whole nanoseconds
@@ -949,9 +1001,13 @@ task automatic reset_inc_race_test(input bit with_trim);
   longint release_cycle;
   logic [35:0] local_inc;
   logic [35:0] new_inc;
+  logic [35:0] sync_inc;
   logic signed [39:0] rate;
   logic signed [39:0] new_rate;
   logic [31:0] values[7];
+  logic [31:0] rdata;
+  logic slverr;
+  int unsigned wait_states;
   string what;
 
   if (!$test$plusargs("CORES=")) num_cores = 1;
@@ -973,13 +1029,36 @@ task automatic reset_inc_race_test(input bit with_trim);
   for (int unsigned j = 0; j <= RaceLastOffset; j++) begin
     what = $sformatf("LOCAL_INC with rst_n in S + %0d", j);
     new_inc = race_new_increment(local_inc);
+    sync_inc = regs_sync_increment(local_inc, rate);
     apb_write(c, RegLocalIncFrac, new_inc[31:0]);
     race_write_reset(c, RegLocalIncNs, {28'd0, new_inc[35:32]}, j, setup_cycle, release_cycle);
     if (j >= 1) begin
       clock_model[c].set_increment(setup_cycle + 6, new_inc);
       local_inc = new_inc;
     end
-    race_expect_clock(c, release_cycle, local_inc, rate, what);
+
+    // Every third round the host loads another increment right after the
+    // release, while the servo's own job after the reset is on its way
+    if (j % 3 == 2) begin
+      new_inc = race_new_increment(local_inc);
+      wait_until_edge(c, release_cycle + 2 + $urandom_range(0, 24));
+      apb_write(c, RegLocalIncFrac, new_inc[31:0]);
+      while (apb_busy[c]) wait_edge(c);
+      apb_busy[c] = 1'b1;
+      wait_edge(c);
+      setup_cycle = edge_count[c];
+      apb_access_from(c, 1'b1, RegLocalIncNs, {28'd0, new_inc[35:32]}, rdata, slverr, wait_states);
+      apb_busy[c] = 1'b0;
+      tb_check(!slverr, $sformatf("%s: LOCAL_INC_NS after the release answered PSLVERR", what));
+      $display("%s: LOCAL_INC 0x%09h loaded again, set up in cycle %0d", what, new_inc, setup_cycle);
+      clock_model[c].set_increment(setup_cycle + 6, new_inc);
+      local_inc = new_inc;
+      race_expect_clock(c, setup_cycle + RaceSettleCycles, 1'b0, local_inc, rate, what);
+    end else begin
+      race_expect_change(c, release_cycle + 2 + RaceRefreshEdge, sync_inc, regs_sync_increment(local_inc, rate),
+                         what);
+      race_expect_clock(c, release_cycle + 2 + RaceSettleCycles, 1'b0, local_inc, rate, what);
+    end
     race_expect_local(c, what);
     regs_set_grandmaster(c, 1'b1);
     race_expect_rate(c, regs_sync_increment(local_inc, rate), what);
@@ -999,7 +1078,7 @@ task automatic reset_inc_race_test(input bit with_trim);
       $display("%s: RATE 0x%02h_%08h after the release, TRIM 0x%010h, in force before 0x%010h", what,
                values[5][7:0], values[4], new_rate, rate);
       if ({values[5][7:0], values[4]} == new_rate && j >= 2) rate = new_rate;
-      race_expect_clock(c, release_cycle, local_inc, rate, what);
+      race_expect_clock(c, release_cycle + 2 + RaceSettleCycles, 1'b0, local_inc, rate, what);
       regs_set_grandmaster(c, 1'b1);
       race_expect_rate(c, regs_sync_increment(local_inc, rate), what);
     end
