@@ -1115,32 +1115,56 @@ task automatic edge_watch(input int c);
   end
 endtask
 
-// time_rst_n alone falls at a given fraction of a cycle and rises at
-// another. ptp_time_o must hold between edges, count on until the clock
-// unit enters reset, read zero until it restarts and then count from zero.
+// time_rst_n alone falls at a given fraction of cycle m and rises at
+// another. ptp_time_o must hold between edges, count on in cycles m and
+// m + 1, read zero from cycle m + 2 until the clock unit restarts and then
+// count from zero. A LOCAL_INC_NS write whose first access cycle is m + probe
+// is taken for a probe of 0 or 1, and its request is lost in the reset, and
+// answers PSLVERR for a probe of 2.
 task automatic edge_reset_round(input int c, input real fall_fraction, input real rise_fraction,
-                                input int unsigned hold);
+                                input int unsigned hold, input int unsigned probe);
   longint fall_cycle;
   longint rise_cycle;
   longint first_zero;
+  longint due_zero;
   longint zero_edge;
+  logic [31:0] rdata;
+  logic slverr;
+  int unsigned wait_states;
   int unsigned wrong;
   string what;
 
   what = $sformatf("time_rst_n falling %0.0f%% into a cycle", fall_fraction * 100.0);
+  while (apb_busy[c]) wait_edge(c);
+  apb_busy[c] = 1'b1;
   wait_edge(c);
-  fall_cycle = edge_count[c];
-  #(fall_fraction * real'(clock_model[c].period_fs) / 1.0e6);
-  time_rst_n[c] = 1'b0;
-  wait_cycles(c, hold);
+  fall_cycle = edge_count[c] + 1;
+  fork
+    begin
+      wait_until_edge(c, fall_cycle + probe - 1);
+      apb_access_from(c, 1'b1, RegLocalIncNs, 32'd2, rdata, slverr, wait_states);
+    end
+    begin
+      wait_until_edge(c, fall_cycle);
+      #(fall_fraction * real'(clock_model[c].period_fs) / 1.0e6);
+      time_rst_n[c] = 1'b0;
+    end
+  join
+  apb_busy[c] = 1'b0;
+  tb_check(slverr === (probe >= 2) && wait_states == 2, $sformatf(
+           "%s: LOCAL_INC_NS write with its first access cycle in m + %0d: PSLVERR %0b, %0d wait states",
+           what, probe, slverr, wait_states));
+
+  wait_until_edge(c, fall_cycle + hold);
   rise_cycle = edge_count[c];
   #(rise_fraction * real'(clock_model[c].period_fs) / 1.0e6);
   time_rst_n[c] = 1'b1;
   zero_edge = rise_cycle + 3;
   wait_until_edge(c, zero_edge + 201);
-  $display("%s: low in cycles %0d to %0d", what, fall_cycle, rise_cycle);
+  $display("%s: low in cycles %0d to %0d, write in m + %0d", what, fall_cycle, rise_cycle, probe);
 
-  // Counting until the first cycle at zero
+  // Counting until the first cycle at zero. A fall within a few picoseconds
+  // of the next edge may take effect a cycle later.
   first_zero = -1;
   wrong = 0;
   for (longint n = fall_cycle - 20; n < rise_cycle; n++) begin
@@ -1155,13 +1179,13 @@ task automatic edge_reset_round(input int c, input real fall_fraction, input rea
                         edge_samples[n].sec, edge_samples[n].ns, n, expected.sec, expected.ns));
     end
   end
-  tb_check(first_zero > fall_cycle, $sformatf("%s: ptp_time_o first reads zero in cycle %0d, the fall's cycle is %0d",
-                                              what, first_zero, fall_cycle));
-  $display("%s: ptp_time_o reads zero from cycle %0d, the fall's cycle + %0d", what, first_zero,
-           first_zero - fall_cycle);
+  due_zero = fall_cycle + 2;
+  tb_check(first_zero == due_zero || (fall_fraction > 0.98 && first_zero == due_zero + 1), $sformatf(
+           "%s: ptp_time_o first reads zero in cycle %0d, expected m + 2 = %0d", what, first_zero, due_zero));
+  $display("%s: ptp_time_o reads zero from cycle %0d, m + %0d", what, first_zero, first_zero - fall_cycle);
 
-  // Zero, then from zero again
-  if (first_zero < 0) first_zero = fall_cycle;
+  // Zero, then from zero again at the reset increment
+  if (first_zero < 0) first_zero = due_zero;
   clock_model[c].reset_assert(first_zero);
   clock_model[c].reset_release(zero_edge);
   for (longint n = first_zero; n <= zero_edge + 200; n++) begin
@@ -1174,6 +1198,8 @@ task automatic edge_reset_round(input int c, input real fall_fraction, input rea
                         rise_cycle));
     end
   end
+  reg_expect(c, RegLocalIncNs, {28'd0, LocalIncReset[35:32]}, {"LOCAL_INC_NS after ", what});
+  reg_expect(c, RegLocalIncFrac, LocalIncReset[31:0], {"LOCAL_INC_FRAC after ", what});
 endtask
 
 // One core, both resets long released and the clock running
@@ -1194,7 +1220,7 @@ task automatic reset_time_edge_test();
   repeat (2) fractions.push_back(real'($urandom_range(1, 99)) / 100.0);
   foreach (fractions[i]) begin
     wait_cycles(c, $urandom_range(300, 600));
-    edge_reset_round(c, fractions[i], real'($urandom_range(10, 90)) / 100.0, $urandom_range(4, 40));
+    edge_reset_round(c, fractions[i], real'($urandom_range(10, 90)) / 100.0, $urandom_range(8, 40), i % 3);
   end
 
   edge_watch_on = 1'b0;
