@@ -789,6 +789,7 @@ endtask
 localparam int unsigned RaceLastOffset = 24;
 localparam int unsigned RaceSettleCycles = 64;
 localparam int unsigned RaceRefreshEdge = 27;
+localparam int unsigned RaceTrimKeptFrom = 22;
 localparam int unsigned RaceRateCycles = 4000;
 
 // APB write with its setup phase in the cycle that the last edge started.
@@ -1064,21 +1065,38 @@ task automatic reset_inc_race_test(input bit with_trim);
     race_expect_rate(c, regs_sync_increment(local_inc, rate), what);
   end
 
-  // TRIM against rst_n. A write that never completes must not load its
-  // rate. Once it completes its job may still be lost in the reset, so
-  // either rate is right as long as the increments agree with it.
+  // TRIM against rst_n. A trim whose rate has not reached the clock unit
+  // when the core enters reset is dropped, which on an idle arithmetic unit
+  // is the case up to j = 21. TRIM reads its reset value after the release.
   if (with_trim) begin
     for (int unsigned j = 0; j <= RaceLastOffset; j++) begin
       what = $sformatf("TRIM with rst_n in S + %0d", j);
       new_rate = 40'(int'($urandom_range(219_902_326, 989_560_464)));
       if (rate > 0) new_rate = -new_rate;
       race_write_reset(c, RegTrim, 32'(new_rate), j, setup_cycle, release_cycle);
-      wait_cycles(c, RaceSettleCycles);
-      reset_read_clock(c, values);
-      $display("%s: RATE 0x%02h_%08h after the release, TRIM 0x%010h, in force before 0x%010h", what,
-               values[5][7:0], values[4], new_rate, rate);
-      if ({values[5][7:0], values[4]} == new_rate && j >= 2) rate = new_rate;
-      race_expect_clock(c, release_cycle + 2 + RaceSettleCycles, 1'b0, local_inc, rate, what);
+      if (j >= RaceTrimKeptFrom) rate = new_rate;
+      reg_expect(c, RegTrim, 32'd0, {"TRIM after the release, ", what});
+
+      // Every third round the host trims again right after the release,
+      // while the servo's refresh is on its way
+      if (j % 3 == 1) begin
+        wait_until_edge(c, release_cycle + 2 + $urandom_range(0, 24));
+        regs_set_grandmaster(c, 1'b1);
+        new_rate = 40'(int'($urandom_range(219_902_326, 989_560_464)));
+        if (rate > 0) new_rate = -new_rate;
+        while (apb_busy[c]) wait_edge(c);
+        apb_busy[c] = 1'b1;
+        wait_edge(c);
+        setup_cycle = edge_count[c];
+        apb_access_from(c, 1'b1, RegTrim, 32'(new_rate), rdata, slverr, wait_states);
+        apb_busy[c] = 1'b0;
+        tb_check(!slverr, $sformatf("%s: TRIM after the release answered PSLVERR", what));
+        $display("%s: TRIM 0x%010h written again, set up in cycle %0d", what, new_rate, setup_cycle);
+        rate = new_rate;
+        race_expect_clock(c, setup_cycle + RaceSettleCycles, 1'b0, local_inc, rate, what);
+      end else begin
+        race_expect_clock(c, release_cycle + 2 + RaceSettleCycles, 1'b0, local_inc, rate, what);
+      end
       regs_set_grandmaster(c, 1'b1);
       race_expect_rate(c, regs_sync_increment(local_inc, rate), what);
     end
