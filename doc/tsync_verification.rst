@@ -387,6 +387,25 @@ of 32 intervals.
        with the reset increment, and the rest runs on. With the servo locked,
        ``ptp_time_o`` follows the local clock from zero, ``RATE`` reads 0,
        and the servo steps exactly once to the grandmaster and relocks.
+   * - A host write racing ``rst_n``
+     - ``ts_reset_inc_race``, ``ts_reset_trim_race``, ``ts_reset_step_race``
+       and the runs at eight ports
+     - ``LOCAL_INC_NS``, ``TRIM`` or ``TIME_CMD`` is written with its setup
+       in cycle *S*, and ``rst_n`` falls in cycle *S* + *j* for every *j*
+       from 0 to 24. A new increment or step reaches the clock unit from
+       *j* = 1 and a trim is kept from *j* = 22. After the release the
+       synchronized increment equals ``LOCAL_INC`` times 1 + y from edge
+       *R* + 27, which two captures pin to the edge, or follows a load that
+       the host makes right after the release. ``ptp_time_o`` then advances
+       by 4000 times ``SYNC_INC`` in 4000 cycles, to within 1 ns.
+   * - ``time_rst_n`` alone between edges
+     - ``ts_reset_time_edge``, ``ts_reset_time_edge_eight``
+     - ``time_rst_n`` falls at 1% to 99% of cycle *m*. ``ptp_time_o``, sampled
+       1 ps after every edge and 5 ps before the next, never moves between
+       the two. It counts on in cycles *m* and *m* + 1, reads 0 from
+       *m* + 2 and restarts from zero. A ``LOCAL_INC_NS`` write whose first
+       access cycle is *m* or *m* + 1 is taken and lost in the reset, and
+       one in *m* + 2 answers PSLVERR.
    * - APB access in the first cycle out of reset
      - ``ts_reset_first_access``, ``ts_reset_first_access_b``, and the reset
        tests above
