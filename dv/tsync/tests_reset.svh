@@ -2,8 +2,12 @@
 task automatic run_reset_test(input string name, output bit found);
   found = 1'b1;
   if (test_name_is(name, "ts_reset_core_sync")) reset_core_sync_test();
+  else if (test_name_is(name, "ts_reset_inc_race")) reset_inc_race_test(1'b0);
+  else if (test_name_is(name, "ts_reset_trim_race")) reset_inc_race_test(1'b1);
+  else if (test_name_is(name, "ts_reset_step_race")) reset_step_race_test();
   else if (test_name_is(name, "ts_reset_time_sync")) reset_time_sync_test();
   else if (test_name_is(name, "ts_reset_core")) reset_core_test();
+  else if (test_name_is(name, "ts_reset_time_edge")) reset_time_edge_test();
   else if (test_name_is(name, "ts_reset_time")) reset_time_test();
   else if (test_name_is(name, "ts_reset_first_access")) reset_first_access_test();
   else if (test_name_is(name, "ts_reset_rate_job")) reset_rate_job_test();
@@ -778,5 +782,523 @@ task automatic reset_rate_job_test();
     regs_write_ok(c, RegTrim, 32'd0, "TRIM of zero between rounds");
     wait_cycles(c, 300);
     clock_expect_rate(c, 0, $sformatf("round %0d, trim of zero", i));
+  end
+endtask
+
+// Increments racing rst_n
+localparam int unsigned RaceLastOffset = 24;
+localparam int unsigned RaceSettleCycles = 64;
+localparam int unsigned RaceRefreshEdge = 27;
+localparam int unsigned RaceTrimKeptFrom = 22;
+localparam int unsigned RaceRateCycles = 4000;
+
+// APB write with its setup phase in the cycle that the last edge started.
+// The host drops the transfer once the core is in reset, as a host reset
+// with the core would.
+task automatic race_write_from(input int c, input logic [15:0] addr, input logic [31:0] data,
+                               output bit completed, output logic slverr);
+  omp_apb_req_t req;
+  req = '{
+      psel: 1'b1,
+      penable: 1'b0,
+      pwrite: 1'b1,
+      paddr: addr,
+      pwdata: data,
+      pstrb: 4'hF,
+      pprot: 3'd0
+  };
+  completed = 1'b0;
+  slverr = 1'b0;
+  apb_req[c] <= req;
+  wait_edge(c);
+  req.penable = 1'b1;
+  apb_req[c] <= req;
+  forever begin
+    wait_edge(c);
+    if (apb_rsp[c].pready === 1'b1) begin
+      completed = 1'b1;
+      slverr = apb_rsp[c].pslverr;
+      break;
+    end
+    if (core_in_reset(c, edge_count[c] - 1)) break;
+  end
+  apb_req[c] <= '0;
+endtask
+
+// A write set up in cycle S with rst_n falling in cycle S + offset and
+// rising 4 to 22 cycles later. Returns once the core is out of reset.
+task automatic race_write_reset(input int c, input logic [15:0] addr, input logic [31:0] data,
+                                input int unsigned offset, output longint setup_cycle,
+                                output longint release_cycle);
+  bit completed;
+  logic slverr;
+  int unsigned hold;
+  longint reset_cycle;
+  hold = $urandom_range(4, 22);
+  while (apb_busy[c]) wait_edge(c);
+  apb_busy[c] = 1'b1;
+  wait_edge(c);
+  setup_cycle = edge_count[c];
+  fork
+    race_write_from(c, addr, data, completed, slverr);
+    begin
+      wait_until_edge(c, setup_cycle + offset);
+      assert_reset(c, 1'b1, 1'b0);
+      reset_cycle = edge_count[c];
+      wait_cycles(c, hold);
+      release_reset(c, 1'b1, 1'b0, release_cycle);
+    end
+  join
+  apb_busy[c] = 1'b0;
+  $display("write of 0x%08h to 0x%03h set up in cycle %0d, rst_n low in cycle %0d (S + %0d) to %0d",
+           data, addr, setup_cycle, reset_cycle, reset_cycle - setup_cycle, release_cycle);
+  tb_check(reset_cycle == setup_cycle + offset, $sformatf("rst_n fell in cycle S + %0d, meant S + %0d",
+                                                          reset_cycle - setup_cycle, offset));
+
+  // A write whose first access cycle is the reset's cycle or the next one
+  // never completes
+  tb_check(completed == (offset >= 2) && !slverr, $sformatf(
+           "write to 0x%03h with rst_n falling in S + %0d: completed %0b, PSLVERR %0b", addr, offset,
+           completed, slverr));
+  wait_out_of_reset(c);
+endtask
+
+// SYNC_INC and the other clock registers. With exact set, the read of
+// SYNC_INC has its first access cycle in due_cycle. Otherwise SYNC_INC is
+// read until it shows the expected increment, and a read whose first access
+// cycle is after due_cycle must show it.
+task automatic race_expect_clock(input int c, input longint due_cycle, input bit exact,
+                                 input logic [35:0] local_inc, input logic signed [39:0] rate,
+                                 input string what);
+  logic [31:0] frac;
+  logic [31:0] ns;
+  logic [31:0] values[7];
+  logic [35:0] sync_inc;
+  logic slverr;
+  int unsigned wait_states;
+  longint first_access;
+  sync_inc = regs_sync_increment(local_inc, rate);
+
+  while (apb_busy[c]) wait_edge(c);
+  apb_busy[c] = 1'b1;
+  if (exact) begin
+    tb_check(edge_count[c] < due_cycle - 1, $sformatf("%s: too late for a read in cycle %0d", what, due_cycle));
+    wait_until_edge(c, due_cycle - 1);
+  end else begin
+    wait_edge(c);
+  end
+  do begin
+    first_access = edge_count[c] + 1;
+    apb_access_from(c, 1'b0, RegSyncIncFrac, 32'd0, frac, slverr, wait_states);
+    apb_access_from(c, 1'b0, RegSyncIncNs, 32'd0, ns, slverr, wait_states);
+  end while (!exact && {ns[3:0], frac} != sync_inc && first_access <= due_cycle);
+  apb_busy[c] = 1'b0;
+  tb_check({ns, frac} == {28'd0, sync_inc}, $sformatf(
+           "%s: SYNC_INC reads 0x%01h_%08h in cycle %0d (due %0d), expected 0x%09h for LOCAL_INC 0x%09h and RATE 0x%010h",
+           what, ns, frac, first_access, due_cycle, sync_inc, local_inc, rate));
+
+  reset_read_clock(c, values);
+  tb_check({values[1], values[0]} == {28'd0, local_inc}, $sformatf(
+           "%s: LOCAL_INC reads 0x%01h_%08h, expected 0x%09h", what, values[1], values[0], local_inc));
+  tb_check({values[3], values[2]} == {28'd0, sync_inc}, $sformatf(
+           "%s: SYNC_INC reads 0x%01h_%08h later, expected 0x%09h", what, values[3], values[2], sync_inc));
+  tb_check({values[5], values[4]} == {24'd0, rate}, $sformatf(
+           "%s: RATE reads 0x%02h_%08h, expected 0x%010h", what, values[5], values[4], rate));
+endtask
+
+// Two captures after the release. If the synchronized increment changed
+// between them, it must have changed at due_edge. Each capture is exact to
+// 2^-16 ns, far below the difference of the two increments.
+task automatic race_expect_change(input int c, input longint due_edge, input logic [35:0] old_inc,
+                                  input logic [35:0] new_inc, input string what);
+  longint first_edge;
+  longint last_edge;
+  bit [127:0] local_time;
+  bit [127:0] first_time;
+  bit [127:0] last_time;
+  logic signed [127:0] advance;
+  logic [7:0] steps;
+  int fits;
+  longint found;
+
+  clock_capture(c, first_edge);
+  clock_read_capture(c, local_time, first_time, steps);
+  clock_capture(c, last_edge);
+  clock_read_capture(c, local_time, last_time, steps);
+  tb_check(first_edge < due_edge && last_edge >= due_edge, $sformatf(
+           "%s: captures of edges %0d and %0d do not span edge %0d", what, first_edge, last_edge, due_edge));
+  advance = last_time - first_time;
+
+  fits = 0;
+  found = -1;
+  for (longint e = first_edge + 1; e <= last_edge + 1; e++) begin
+    logic signed [127:0] error;
+    error = advance - (128'(e - 1 - first_edge) * 128'(old_inc) + 128'(last_edge - e + 1) * 128'(new_inc));
+    if (error < 128'sd65536 && error > -128'sd65536) begin
+      fits++;
+      found = e;
+    end
+  end
+  // A job that the reset did not cut has landed before both captures
+  if (old_inc == new_inc || (fits == 1 && found == first_edge + 1)) found = due_edge;
+  tb_check((fits == 1 || old_inc == new_inc) && found == due_edge, $sformatf(
+           "%s: synchronized captures of edges %0d and %0d fit %0d changes from 0x%09h to 0x%09h, at edge %0d, due at %0d",
+           what, first_edge, last_edge, fits, old_inc, new_inc, found, due_edge));
+endtask
+
+// ptp_time_o over many cycles against an increment. The whole nanoseconds
+// shown differ from the exact advance by less than 1 ns.
+task automatic race_expect_rate(input int c, input logic [35:0] sync_inc, input string what);
+  omp_time_t first;
+  omp_time_t last;
+  logic signed [127:0] shown;
+  logic signed [127:0] exact;
+  logic signed [127:0] error;
+  wait_edge(c);
+  first = ptp_time[c];
+  wait_cycles(c, RaceRateCycles);
+  last = ptp_time[c];
+  shown = ((128'(last.sec) - 128'(first.sec)) * 1_000_000_000 + 128'(last.ns) - 128'(first.ns)) <<< 32;
+  exact = 128'(RaceRateCycles) * 128'(sync_inc);
+  error = shown - exact;
+  tb_check(error < (128'sd1 <<< 32) && error > -(128'sd1 <<< 32), $sformatf(
+           "%s: ptp_time_o advanced %0.3f ns in %0d cycles, %0.3f ns at SYNC_INC 0x%09h", what,
+           real'(shown) / TwoPow32, RaceRateCycles, real'(exact) / TwoPow32, sync_inc));
+endtask
+
+// The local clock from a capture
+task automatic race_expect_local(input int c, input string what);
+  longint captured_edge;
+  bit [127:0] local_time;
+  bit [127:0] sync_time;
+  bit [127:0] expected;
+  logic [7:0] steps;
+  clock_capture(c, captured_edge);
+  clock_read_capture(c, local_time, sync_time, steps);
+  expected = 128'(clock_model[c].time_at_edge(captured_edge));
+  tb_check((local_time >> 16) == (expected >> 16), $sformatf(
+           "%s: local capture of edge %0d is %s, expected %s", what, captured_edge,
+           regs_fine_text(local_time), regs_fine_text(expected)));
+endtask
+
+// A new local increment 2^23 to 2^25 units away from the one in force, so
+// that a stale synchronized increment shows on ptp_time_o within the rate
+// check
+function automatic logic [35:0] race_new_increment(input logic [35:0] present);
+  logic [35:0] distance;
+  distance = 36'($urandom_range(32'd1 << 23, 32'd1 << 25));
+  if (present > LocalIncReset) return present - distance;
+  return present + distance;
+endfunction
+
+// One core in grandmaster mode. A LOCAL_INC_NS write set up in cycle S
+// races rst_n falling in cycle S + j, for every j from 0 to 24. The write
+// reaches the clock unit from j = 1, and the synchronized increment must
+// follow it after the release. With a trim the rate in force is not zero,
+// and TRIM writes race the reset in the same way.
+task automatic reset_inc_race_test(input bit with_trim);
+  int c;
+  longint setup_cycle;
+  longint release_cycle;
+  logic [35:0] local_inc;
+  logic [35:0] new_inc;
+  logic [35:0] sync_inc;
+  logic signed [39:0] rate;
+  logic signed [39:0] new_rate;
+  logic [31:0] values[7];
+  logic [31:0] rdata;
+  logic slverr;
+  int unsigned wait_states;
+  string what;
+
+  if (!$test$plusargs("CORES=")) num_cores = 1;
+  c = 0;
+  ptp_check_on[c] = 1'b0;
+  harness_start();
+  regs_set_grandmaster(c, 1'b1);
+  local_inc = LocalIncReset;
+  rate = 0;
+  if (with_trim) begin
+    rate = 40'(int'($urandom_range(219_902_326, 989_560_464)));
+    if ($urandom_range(0, 1) == 1) rate = -rate;
+    regs_write_ok(c, RegTrim, 32'(rate), "TRIM before the races");
+    wait_cycles(c, 100);
+    clock_expect_rate(c, rate, "trim before the races");
+  end
+
+  // LOCAL_INC_NS against rst_n
+  for (int unsigned j = 0; j <= RaceLastOffset; j++) begin
+    what = $sformatf("LOCAL_INC with rst_n in S + %0d", j);
+    new_inc = race_new_increment(local_inc);
+    sync_inc = regs_sync_increment(local_inc, rate);
+    apb_write(c, RegLocalIncFrac, new_inc[31:0]);
+    race_write_reset(c, RegLocalIncNs, {28'd0, new_inc[35:32]}, j, setup_cycle, release_cycle);
+    if (j >= 1) begin
+      clock_model[c].set_increment(setup_cycle + 6, new_inc);
+      local_inc = new_inc;
+    end
+
+    // Every third round the host loads another increment right after the
+    // release, while the servo's own job after the reset is on its way
+    if (j % 3 == 2) begin
+      new_inc = race_new_increment(local_inc);
+      wait_until_edge(c, release_cycle + 2 + $urandom_range(0, 24));
+      apb_write(c, RegLocalIncFrac, new_inc[31:0]);
+      while (apb_busy[c]) wait_edge(c);
+      apb_busy[c] = 1'b1;
+      wait_edge(c);
+      setup_cycle = edge_count[c];
+      apb_access_from(c, 1'b1, RegLocalIncNs, {28'd0, new_inc[35:32]}, rdata, slverr, wait_states);
+      apb_busy[c] = 1'b0;
+      tb_check(!slverr, $sformatf("%s: LOCAL_INC_NS after the release answered PSLVERR", what));
+      $display("%s: LOCAL_INC 0x%09h loaded again, set up in cycle %0d", what, new_inc, setup_cycle);
+      clock_model[c].set_increment(setup_cycle + 6, new_inc);
+      local_inc = new_inc;
+      race_expect_clock(c, setup_cycle + RaceSettleCycles, 1'b0, local_inc, rate, what);
+    end else begin
+      race_expect_change(c, release_cycle + 2 + RaceRefreshEdge, sync_inc, regs_sync_increment(local_inc, rate),
+                         what);
+      race_expect_clock(c, release_cycle + 2 + RaceSettleCycles, 1'b0, local_inc, rate, what);
+    end
+    race_expect_local(c, what);
+    regs_set_grandmaster(c, 1'b1);
+    race_expect_rate(c, regs_sync_increment(local_inc, rate), what);
+  end
+
+  // TRIM against rst_n. A trim whose rate has not reached the clock unit
+  // when the core enters reset is dropped, which on an idle arithmetic unit
+  // is the case up to j = 21. TRIM reads its reset value after the release.
+  if (with_trim) begin
+    for (int unsigned j = 0; j <= RaceLastOffset; j++) begin
+      what = $sformatf("TRIM with rst_n in S + %0d", j);
+      new_rate = 40'(int'($urandom_range(219_902_326, 989_560_464)));
+      if (rate > 0) new_rate = -new_rate;
+      race_write_reset(c, RegTrim, 32'(new_rate), j, setup_cycle, release_cycle);
+      if (j >= RaceTrimKeptFrom) rate = new_rate;
+      reg_expect(c, RegTrim, 32'd0, {"TRIM after the release, ", what});
+
+      // Every third round the host trims again right after the release,
+      // while the servo's refresh is on its way
+      if (j % 3 == 1) begin
+        wait_until_edge(c, release_cycle + 2 + $urandom_range(0, 24));
+        regs_set_grandmaster(c, 1'b1);
+        new_rate = 40'(int'($urandom_range(219_902_326, 989_560_464)));
+        if (rate > 0) new_rate = -new_rate;
+        while (apb_busy[c]) wait_edge(c);
+        apb_busy[c] = 1'b1;
+        wait_edge(c);
+        setup_cycle = edge_count[c];
+        apb_access_from(c, 1'b1, RegTrim, 32'(new_rate), rdata, slverr, wait_states);
+        apb_busy[c] = 1'b0;
+        tb_check(!slverr, $sformatf("%s: TRIM after the release answered PSLVERR", what));
+        $display("%s: TRIM 0x%010h written again, set up in cycle %0d", what, new_rate, setup_cycle);
+        rate = new_rate;
+        race_expect_clock(c, setup_cycle + RaceSettleCycles, 1'b0, local_inc, rate, what);
+      end else begin
+        race_expect_clock(c, release_cycle + 2 + RaceSettleCycles, 1'b0, local_inc, rate, what);
+      end
+      regs_set_grandmaster(c, 1'b1);
+      race_expect_rate(c, regs_sync_increment(local_inc, rate), what);
+    end
+  end
+endtask
+
+// time_rst_n between edges
+bit edge_watch_on;
+int unsigned edge_watch_cycles;
+int unsigned edge_watch_moves;
+omp_time_t edge_samples[longint];
+
+// ptp_time_o just after every edge and again just before the next one. The
+// first sample is taken 1 ps after the edge, past the update of the
+// registers that the edge clocks.
+task automatic edge_watch(input int c);
+  while (edge_watch_on) begin
+    omp_time_t settled;
+    longint cycle;
+    wait_edge(c);
+    cycle = edge_count[c];
+    #0.001;
+    settled = ptp_time[c];
+    edge_samples[cycle] = settled;
+    #(real'(clock_model[c].period_fs - 6000) / 1.0e6);
+    edge_watch_cycles++;
+    if (ptp_time[c] !== settled) begin
+      edge_watch_moves++;
+      if (edge_watch_moves <= ReportLimit) begin
+        tb_fail($sformatf("core %0d cycle %0d: ptp_time_o moved from %0d.%09d to %0d.%09d between edges",
+                          c, cycle, settled.sec, settled.ns, ptp_time[c].sec, ptp_time[c].ns));
+      end
+    end
+  end
+endtask
+
+// time_rst_n alone falls at a given fraction of cycle m and rises at
+// another. ptp_time_o must hold between edges, count on in cycles m and
+// m + 1, read zero from cycle m + 2 until the clock unit restarts and then
+// count from zero. A LOCAL_INC_NS write whose first access cycle is m + probe
+// is taken for a probe of 0 or 1, and its request is lost in the reset, and
+// answers PSLVERR for a probe of 2.
+task automatic edge_reset_round(input int c, input real fall_fraction, input real rise_fraction,
+                                input int unsigned hold, input int unsigned probe);
+  longint fall_cycle;
+  longint rise_cycle;
+  longint first_zero;
+  longint due_zero;
+  longint zero_edge;
+  logic [31:0] rdata;
+  logic slverr;
+  int unsigned wait_states;
+  int unsigned wrong;
+  string what;
+
+  what = $sformatf("time_rst_n falling %0.0f%% into a cycle", fall_fraction * 100.0);
+  while (apb_busy[c]) wait_edge(c);
+  apb_busy[c] = 1'b1;
+  wait_edge(c);
+  fall_cycle = edge_count[c] + 1;
+  fork
+    begin
+      wait_until_edge(c, fall_cycle + probe - 1);
+      apb_access_from(c, 1'b1, RegLocalIncNs, 32'd2, rdata, slverr, wait_states);
+    end
+    begin
+      wait_until_edge(c, fall_cycle);
+      #(fall_fraction * real'(clock_model[c].period_fs) / 1.0e6);
+      time_rst_n[c] = 1'b0;
+    end
+  join
+  apb_busy[c] = 1'b0;
+  tb_check(slverr === (probe >= 2) && wait_states == 2, $sformatf(
+           "%s: LOCAL_INC_NS write with its first access cycle in m + %0d: PSLVERR %0b, %0d wait states",
+           what, probe, slverr, wait_states));
+
+  wait_until_edge(c, fall_cycle + hold);
+  rise_cycle = edge_count[c];
+  #(rise_fraction * real'(clock_model[c].period_fs) / 1.0e6);
+  time_rst_n[c] = 1'b1;
+  zero_edge = rise_cycle + 3;
+  wait_until_edge(c, zero_edge + 201);
+  $display("%s: low in cycles %0d to %0d, write in m + %0d", what, fall_cycle, rise_cycle, probe);
+
+  // Counting until the first cycle at zero. A fall within a few picoseconds
+  // of the next edge may take effect a cycle later.
+  first_zero = -1;
+  wrong = 0;
+  for (longint n = fall_cycle - 20; n < rise_cycle; n++) begin
+    omp_time_t expected;
+    if (edge_samples[n] == '0) begin
+      first_zero = n;
+      break;
+    end
+    expected = fine_to_time(clock_model[c].time_at_edge(n));
+    if (edge_samples[n] !== expected && wrong++ < 4) begin
+      tb_fail($sformatf("%s: ptp_time_o %0d.%09d in cycle %0d, expected %0d.%09d", what,
+                        edge_samples[n].sec, edge_samples[n].ns, n, expected.sec, expected.ns));
+    end
+  end
+  due_zero = fall_cycle + 2;
+  tb_check(first_zero == due_zero || (fall_fraction > 0.98 && first_zero == due_zero + 1), $sformatf(
+           "%s: ptp_time_o first reads zero in cycle %0d, expected m + 2 = %0d", what, first_zero, due_zero));
+  $display("%s: ptp_time_o reads zero from cycle %0d, m + %0d", what, first_zero, first_zero - fall_cycle);
+
+  // Zero, then from zero again at the reset increment
+  if (first_zero < 0) first_zero = due_zero;
+  clock_model[c].reset_assert(first_zero);
+  clock_model[c].reset_release(zero_edge);
+  for (longint n = first_zero; n <= zero_edge + 200; n++) begin
+    omp_time_t expected;
+    expected = fine_to_time(clock_model[c].time_at_edge(n));
+    tb_check_count++;
+    if (edge_samples[n] !== expected && wrong++ < 4) begin
+      tb_fail($sformatf("%s: ptp_time_o %0d.%09d in cycle %0d, expected %0d.%09d (time_rst_n rose in cycle %0d)",
+                        what, edge_samples[n].sec, edge_samples[n].ns, n, expected.sec, expected.ns,
+                        rise_cycle));
+    end
+  end
+  reg_expect(c, RegLocalIncNs, {28'd0, LocalIncReset[35:32]}, {"LOCAL_INC_NS after ", what});
+  reg_expect(c, RegLocalIncFrac, LocalIncReset[31:0], {"LOCAL_INC_FRAC after ", what});
+endtask
+
+// One core, both resets long released and the clock running
+task automatic reset_time_edge_test();
+  int c;
+  real fractions[$];
+
+  if (!$test$plusargs("CORES=")) num_cores = 1;
+  c = 0;
+  ptp_check_on[c] = 1'b0;
+  harness_start();
+  edge_watch_on = 1'b1;
+  fork
+    edge_watch(c);
+  join_none
+
+  fractions = '{0.95, 0.05, 0.25, 0.5, 0.8, 0.99};
+  repeat (2) fractions.push_back(real'($urandom_range(1, 99)) / 100.0);
+  foreach (fractions[i]) begin
+    wait_cycles(c, $urandom_range(300, 600));
+    edge_reset_round(c, fractions[i], real'($urandom_range(10, 90)) / 100.0, $urandom_range(8, 40), i % 3);
+  end
+
+  edge_watch_on = 1'b0;
+  wait_cycles(c, 2);
+  $display("ptp_time_o between edges: %0d cycles watched, %0d moved", edge_watch_cycles, edge_watch_moves);
+  tb_check(edge_watch_cycles > 3000 && edge_watch_moves == 0, "ptp_time_o between edges");
+endtask
+
+// The synchronized clock from a capture against the local model moved by
+// the steps that landed
+task automatic race_expect_steps(input int c, input bit [127:0] offset, input int unsigned steps,
+                                 input string what);
+  longint captured_edge;
+  bit [127:0] local_time;
+  bit [127:0] sync_time;
+  bit [127:0] expected;
+  logic [7:0] captured_steps;
+  clock_capture(c, captured_edge);
+  clock_read_capture(c, local_time, sync_time, captured_steps);
+  expected = 128'(clock_model[c].time_at_edge(captured_edge)) + offset;
+  tb_check((sync_time >> 16) == (expected >> 16) && captured_steps == 8'(steps), $sformatf(
+           "%s: synchronized capture of edge %0d is %s with %0d steps, expected %s with %0d", what,
+           captured_edge, regs_fine_text(sync_time), captured_steps, regs_fine_text(expected), steps));
+  reg_expect(c, RegStepCount, 32'(8'(steps)), $sformatf("STEP_COUNT, %s", what));
+endtask
+
+// TIME_CMD steps racing rst_n in the same way. The step reaches the clock
+// unit from j = 1 and must not land for j = 0.
+task automatic reset_step_race_test();
+  int c;
+  longint setup_cycle;
+  longint release_cycle;
+  bit [127:0] offset;
+  bit [127:0] staged;
+  int unsigned steps;
+  bit backward;
+  string what;
+
+  if (!$test$plusargs("CORES=")) num_cores = 1;
+  c = 0;
+  ptp_check_on[c] = 1'b0;
+  harness_start();
+  regs_set_grandmaster(c, 1'b1);
+  offset = 0;
+  steps = 0;
+
+  for (int unsigned j = 0; j <= RaceLastOffset; j++) begin
+    what = $sformatf("TIME_CMD with rst_n in S + %0d", j);
+    backward = j % 2 == 1 && offset > (128'd2_000_000 << 32);
+    staged = regs_time_fine(48'd0, 30'($urandom_range(1000, backward ? 999_999 : 2_999_999)),
+                            16'($urandom));
+    if (staged >= offset && backward) backward = 1'b0;
+    clock_stage(c, staged);
+    race_write_reset(c, RegTimeCmd, backward ? 32'd3 : 32'd2, j, setup_cycle, release_cycle);
+    if (j >= 1) begin
+      offset = backward ? offset - staged : offset + staged;
+      steps++;
+    end
+    race_expect_steps(c, offset, steps, what);
+    regs_set_grandmaster(c, 1'b1);
+    race_expect_rate(c, LocalIncReset, what);
   end
 endtask
