@@ -577,8 +577,9 @@ result is judged in this order.
 - While holdover is on, results are ignored and not counted, and the rate in
   force stays. A result that the servo took before holdover began still
   completes its step or rate.
-- A far result, |offset| above ``STEP_THRESH`` nanoseconds, or |offset| of
-  2^29 ns or more (the servo job's range) steps the synchronized clock by
+- A far result, an offset whose magnitude is above ``STEP_THRESH``
+  nanoseconds or is 2^29 ns or more (the servo job's range), steps the
+  synchronized clock by
   G - S, computed exactly from the two times. The step clears the sum,
   unlocks and counts ``SERVO_STEPS``. It reaches the clock unit 6 cycles after
   the result. Unless the result was far, y is then set to RR (feed-forward)
