@@ -849,7 +849,7 @@ localparam int GclWireDropPhase = -int'(GclApplyDepth + TxDecisionToWire) - 1;
 localparam int unsigned GclWireSettleCycles = 16;
 localparam int unsigned GclWireRestartCycles = 6000;
 localparam longint GclWireGapNs = 200;
-localparam longint GclRestartLeadNs = 13;
+localparam longint GclRestartLeadNs = 15;
 
 // Cycles from the current one to the first whose time is at or after t_ns
 function automatic int unsigned gcl_cycles_until(input longint t_ns);
@@ -3020,8 +3020,8 @@ task automatic gcl_back_trial(input int lead, input longint back_ns, input bit r
 endtask
 
 // Two entries of 3000 ns. Steps back below the threshold, or far above it,
-// from one to eight cycles before an entry falls due.
-task automatic gcl_test_step_back(input bit above);
+// from first_lead to eight cycles before an entry falls due.
+task automatic gcl_test_step_back(input bit above, input int first_lead, input int last_lead);
   gcl_entry_t main_list[$];
   gcl_entry_t subs[16][$];
   longint backs[$];
@@ -3046,7 +3046,7 @@ task automatic gcl_test_step_back(input bit above);
   else backs = '{200, 450, 700, 900};
   worst = 0;
   foreach (backs[i]) begin
-    for (int lead = 1; lead <= 8; lead++) begin
+    for (int lead = first_lead; lead <= last_lead; lead++) begin
       gcl_back_trial(lead, backs[i], above, late);
       if (late > worst) worst = late;
     end
@@ -3102,9 +3102,11 @@ task automatic run_gcl_test(input string name, output bit found);
     "gcl_step_ladder_lat": gcl_test_step_ladder("near");
     "gcl_step_ladder_far": gcl_test_step_ladder("far");
     "gcl_step_ladder_restart": gcl_test_step_ladder("restart");
-    "gcl_step_back": gcl_test_step_back(1'b0);
-    "gcl_step_back_lat": gcl_test_step_back(1'b0);
-    "gcl_step_back_far": gcl_test_step_back(1'b1);
+    "gcl_step_back": gcl_test_step_back(1'b0, 2, 8);
+    "gcl_step_back_lat": gcl_test_step_back(1'b0, 2, 8);
+    "gcl_step_back_far": gcl_test_step_back(1'b1, 2, 8);
+    "gcl_step_back_lead1": gcl_test_step_back(1'b0, 1, 1);
+    "gcl_step_back_lead1_far": gcl_test_step_back(1'b1, 1, 1);
     default: found = 1'b0;
   endcase
 endtask
