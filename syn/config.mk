@@ -38,6 +38,12 @@ export MACRO_PLACEMENT_TCL = $(SYN_HOME)/macro_place.tcl
 # the macro bands along the top and bottom edges
 export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:*
 
+# Hold repair
+# The repair pads ends that already meet hold by a few ps. On the time bus
+# inputs, which arrive 80% into the cycle, that padding ate the setup share,
+# so the repair stops at a hold slack just under 0 instead.
+export HOLD_SLACK_MARGIN = -1
+
 # Routing
 export POST_DETAIL_ROUTE_TCL = $(SYN_HOME)/route_again.tcl
 
