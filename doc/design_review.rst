@@ -595,9 +595,10 @@ test or run that covers it. The tests are in ``dv/tests/tsync`` and
    * - An entry passed by a small forward step reached ``tx_gate_state_o``
        eight cycles after the step, because the lookahead hid the apply path
      - serious
-     - During a catch-up the head of the queue is compared with the
-       registered PTP time alone and a due entry goes to the view and the
-       wire at once, one per cycle and in order
+     - During a catch-up the eight prefetched entries are compared with the
+       registered PTP time, and the last due one goes to the view and the
+       wire at once while the entries it supersedes are applied without
+       being shown
      - ``gcl_step_pass_10g``, ``gcl_step_pass_1g``, ``gcl_step_pass_lat_10g``,
        ``unit-gcl_sched`` (step epochs)
    * - A start word with ``/T/``, ``/E/`` or 0x9C in lanes 1 to 3 that cut an
@@ -631,3 +632,57 @@ test or run that covers it. The tests are in ``dv/tests/tsync`` and
      - minor
      - The core's shortfalls fail the run as the port's do
      - ``make coverage``
+   * - A core reset within about 20 cycles after a ``LOCAL_INC_NS`` write cut
+       the increment job, while the clock unit had taken the new local
+       increment, so ``SYNC_INC`` kept the old value for good
+     - serious
+     - After every core reset the servo asks for one increment job from the
+       clock unit's own local increment and rate, once it sees the clock unit
+       running. A ``TRIM`` whose job a reset cuts is dropped whole
+     - ``ts_reset_inc_race``, ``ts_reset_inc_race_eight``,
+       ``ts_reset_trim_race``, ``ts_reset_trim_race_eight``,
+       ``tsync/reset.sby`` (planted bug P12)
+   * - ``time_rst_n`` alone cleared ``ptp_time_o`` and the clock unit between
+       two clock edges, which every port samples
+     - serious
+     - ``time_rst_n`` alone is taken in on the clock as ``rst_n`` is, and
+       both low together still clear at once
+     - ``ts_reset_time_edge``, ``ts_reset_time_edge_eight``,
+       ``tsync/reset_edge.sby`` (planted bugs P10 and P11)
+   * - A small forward step over several queued entries showed the state in
+       force only in cycle *k* + 1, one passed entry a cycle
+     - serious
+     - Superseded entries are applied without being shown, so the state in
+       force reaches ``tx_gate_state_o`` by cycle 2 when it is among the
+       eight prefetched entries. Entries that the walker had not queued still
+       come at its pace (a known issue)
+     - ``gcl_step_ladder_10g``, ``gcl_step_ladder_lat_10g``,
+       ``gcl_step_ladder_lat_1g``, ``gcl_step_ladder_restart_10g``,
+       ``unit-gcl_sched``
+   * - A backward step in the last cycles before an entry put the entry on
+       the wire up to the step size early
+     - serious
+     - Every state carries its wire time and after a step waits for it in
+       the lead stage, a restart drops the states not yet on the wire, and a
+       state that left on the old time base is taken back the cycle after.
+       That one-cycle show is the one exception (a known issue)
+     - ``gcl_step_back_*``, ``unit-gcl_sched`` (directed backward steps)
+   * - A tagged frame with a stated ``len`` of 2042 to 2047 got a length that
+       wrapped past 2047, so a full queue counted it as ``DROP_ROOM``
+     - minor
+     - Sequence generation passes the length's twelfth bit beside ``len``,
+       and the queue writer takes it as over ``Q_MAX_SDU``
+     - ``tx_tag_sdu_10g``, ``tx_tag_sdu_2g5``, ``tx_tag_sdu_1g``,
+       ``unit-frer_gen``, ``unit-eq_mgr``
+   * - An express cut-through frame could start before its first line could
+       be read and then run dry at once
+     - minor
+     - A cut-through frame is offered only once two of its lines are
+       written, as well as ``CT_THRESHOLD`` words
+     - ``tx_ct_first_*``, ``unit-eq_mgr``
+   * - The core's receive word, clock enables and phases from each port's
+       PCS had the ordinary 30% budget, which leaves the route across the
+       chip nothing
+     - minor
+     - They get the time bus's split, arriving 80% into the cycle
+     - ``make synth-tsync``, ``make synth-tsync-eight``, ``make pnr-tsync``
