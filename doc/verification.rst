@@ -655,6 +655,22 @@ The top-level tests are in ``dv/tests/list_gcl.txt``:
   traffic in every class, below the default threshold.
 * ``gcl_step_replay_*`` raises the threshold to 10 us and steps 1.5 to 9 us,
   so that one step passes several entries.
+* ``gcl_step_ladder_*`` runs eight 100-ns entries (gates 0x01 to 0x80) and
+  0xFF for the rest of a 6000-ns cycle, and steps forward from 60 ns before
+  a cycle start to 70 ns before entry *k* + 1, for *k* = 1 to 7, at egress
+  latencies of 0, 900 and 2000 ns. Entry *k* must reach
+  ``tx_gate_state_o`` by cycle 2. ``gcl_step_ladder_restart_10g`` makes the
+  entry in force at a restart superseded by its due successor, which must be
+  shown in its place. ``gcl_step_ladder_far_10g`` raises the threshold and
+  steps 6.2 to 18.6 us, past entries that the walker had not queued, and is a
+  known failure (the README's known issues).
+* ``gcl_step_back_*`` runs two 3000-ns entries and steps back by 200 to
+  900 ns, or by 0.3 to 1.25 ms above the threshold, 2 to 8 cycles before an
+  entry, at 10, 2.5 and 1 Gb/s and egress latencies up to 2000 ns. The entry
+  must change ``tx_gate_state_o`` at its time on the new time base or up to
+  two cycles later, and never before. ``gcl_step_back_lead1_*`` does the same
+  one cycle before the entry and is a known failure, because the entry shows
+  for the one cycle that Apply timing allows.
 
 A step can rightly let a frame run into its gate's close, so the last three
 tests set ``gate_judged_by_test``. The wire monitor then logs, for each
@@ -703,6 +719,17 @@ at 10 and 1 Gb/s.
   frames seen, with no abandon and no drop in any class. The assertions of
   the queue manager and selection that every start meets a running queue and
   an offered head run throughout.
+
+* ``tx_tag_sdu_*`` (10, 2.5 and 1 Gb/s) sends tagged frames with a stated
+  ``len`` of 2042 to 2047, whose length with the R-tag is over every
+  ``Q_MAX_SDU``, between frames that fit, into an express cut-through class
+  with ``Q_MAX_SDU`` 2047 and ``CT_THRESHOLD`` of 0, 4 or 8 words, often with
+  the queue full. Every such frame must count in ``DROP_SDU``.
+* ``tx_ct_first_*`` sends sixteen 1312-byte cut-through express frames
+  whose first words come with gaps of up to 8 cycles (20 at 1 Gb/s), one of
+  them the pattern of a trace at 2.5 Gb/s, with ``CT_THRESHOLD`` of 1 to 4
+  words at 2.5 and 1 Gb/s and 2 at 10 Gb/s. No assertion may fire, and every
+  frame must leave whole without ``UNDERRUN`` or ``CT_ERROR``.
 
 ``unit-eq_mgr`` holds a class with ``Q_MAX_SDU`` of 2041 to 2047 while frames
 without a length fill it, then does the same with stated lengths of 2041 to
