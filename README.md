@@ -16,8 +16,9 @@ serves the chip's ports. It is in development and has its own section below.
 
 The port is release 1.0 with later changes to the stream gates, the guard
 band ahead of the first gate list, the egress queues' line need and
-`Q_MAX_SDU` 0, the gate schedule across small time steps and the receive
-counts of a faulty start word. The test, proof, synthesis, layout,
+`Q_MAX_SDU` 0, the gate schedule across time steps, the receive counts of a
+faulty start word, the length of a tagged frame near 2047 bytes and the
+start of a cut-through frame. The test, proof, synthesis, layout,
 equivalence, gate-level and reset figures below were measured on the current
 RTL. The known issues at the end list what the port does not do or has not
 shown.
@@ -78,8 +79,9 @@ The tools behind each step are listed in `tools/README.rst`.
   new ConfigChange replaces or an admin bank write withdraws, a restart
   that the calculator refuses stopping the list at the admin gate states
   with a config error, and after every uneven time sample a catch-up that
-  puts entries passed by a step on the wire at once and holds the open
-  times at 0 until they are computed on the new time.
+  shows the state in force among the prefetched entries at once, holds
+  states for their time after a backward step, and holds the open times at 0
+  until they are computed on the new time.
 - Config change calculator: ConfigChangeTime by a 64-by-32 restoring
   division, and the restart rule for a base later than the reference, shared
   by the gate list engine and the stream gates.
@@ -116,16 +118,16 @@ names the target that measured it.
 
 | Target | Requirement | Measured |
 | --- | --- | --- |
-| Gate change at the egress interface | within 2 cycles of its time less the egress latency | at most 1 cycle late in every gate-list, config-change, time-step and whole-port test, and an entry passed by a forward time step within 2 cycles of the first cycle that shows the new time (`gcl_step_pass_*`, `make test`). A step that passes *k* entries shows the last in cycle *k* + 1 (see the known issues) |
+| Gate change at the egress interface | within 2 cycles of its time less the egress latency | at most 1 cycle late in every gate-list, config-change, time-step and whole-port test, and the state in force after a forward time step within 2 cycles of the first cycle that shows the new time when it is among the eight prefetched entries (`gcl_step_pass_*`, `gcl_step_ladder_*`, `make test`). A backward step first seen in the cycle before a change shows it for one cycle, and entries that the walker had not queued come at its pace (see the known issues) |
 | Back-to-back 64-byte frames at 10 Gb/s | no underrun in 100,000 frames | 0 underruns and line rate within 104 ppm (`tx_throughput_10g`, `make test`), and 0 underruns over 100,000 frames with R-tags, stream identification, gates and recovery on in both directions (`make top-cls_b2b_100k TOP_LISTS=dv/tests/long_cls.txt`, outside CI) |
 | Express start under preemptable load | within the reference model's bound | 40 to 100 cycles at 10 Gb/s (bound 101 to 183), 138 to 442 at 2.5 Gb/s (bound 341 to 669), 325 to 1128 at 1 Gb/s (bound 822 to 1641) (`make test`) |
 | Express start on an idle link | 20 cycles from the head of the queue | 7 cycles at 10 Gb/s and 4 at 2.5 and 1 Gb/s (`tx_single_*`, `make test`) |
 | Stream gate and FRER decision | within 12 cycles of the R-tag's last byte | 11 cycles at 10, 2.5 and 1 Gb/s, for express and preemptable frames, with and without a C-tag (`cls_latency_*`, `make test`) |
-| Clock | 533 MHz (1876 ps) in ASAP7 | worst setup slack +44.3 ps at the slow corner with no negative slack, 319,681 cells and 20 RAM macros (synthesis step of `make pnr`) |
-| Layout | every net routed, no router DRC violation, no negative setup or hold slack at both corners | whole port at full size on a 561 um square die at 31% utilization: 0 unrouted nets of 355,530, 0 router violations, setup +11.9 ps (slow, at `xgmii_tx_o`) and +269.0 ps (fast), hold +49.2 ps (slow) and +20.1 ps (fast), a minimum and a maximum delay on every port (`make pnr`) |
-| Equivalence | routed netlist proved equal to its RTL | proved in two links, each with exit 0: the synthesized netlist that layout read against the RTL (349 s, 6.9 GB) and the routed netlist against it, register by register (19 s, 1.5 GB) (`make equiv`) |
-| Gate-level test | the synthesized port passes a top-level test with frames both ways, the gate list, preemption and the classifier | `sys_all_10g` passes on the netlist that was laid out, 80 us simulated in 47 s (`make gls`) |
-| Reset from an unknown state | every control output known from the first cycle after reset | every listed control output known in each of the 2,000 cycles after reset, 36,613 of 78,123 flops still unknown then, 379 of them among the 39,494 flops with a reset (`make reset-x`) |
+| Clock | 533 MHz (1876 ps) in ASAP7 | worst setup slack +35.7 ps at the slow corner with no negative slack, 322,235 cells and 20 RAM macros (synthesis step of `make pnr`) |
+| Layout | every net routed, no router DRC violation, no negative setup or hold slack at both corners | whole port at full size on a 562.5 um square die at 31.3% utilization: 0 unrouted nets of 358,971, 0 router violations, setup +4.9 ps (slow, at `xgmii_tx_o`) and +289.1 ps (fast), hold +47.2 ps (slow) and +14.9 ps (fast), a minimum and a maximum delay on every port (`make pnr`) |
+| Equivalence | routed netlist proved equal to its RTL | proved in two links, each with exit 0: the synthesized netlist that layout read against the RTL (170 s, 6.9 GB) and the routed netlist against it, register by register (11 s, 1.4 GB) (`make equiv`) |
+| Gate-level test | the synthesized port passes a top-level test with frames both ways, the gate list, preemption and the classifier | `sys_all_10g` passes on the netlist that was laid out, 80 us simulated in 32 s (`make gls`) |
+| Reset from an unknown state | every control output known from the first cycle after reset | every listed control output known in each of the 2,000 cycles after reset, 37,113 of 78,838 flops still unknown then, 455 of them among the 39,785 flops with a reset (`make reset-x`) |
 | Proofs | the four properties proved, or bounded past their covers | recovery unbounded (k-induction), reassembly, gate and express wait bounded at depths 33, 33 and 38, past their covers' steps 32, 32 and 37; four planted bugs each caught (`make formal`) |
 | Coverage | 90% of lines and branches, every cover point hit | 98.7% of lines (5,265 of 5,334) and 97.5% of branches (2,110 of 2,163) of the port's files in `rtl/`, with 143 points whose statement is a `return` left out because Verilator counts none of them, and 135 of 135 cover point bins hit, over every top-level test and unit seed of the port under Verilator (`make coverage` in `.ci/run`) |
 | CI | within about 180 core-minutes | not met. A `.ci/run` on a fresh clone took 46.1 minutes on 8 cores and 304 core-minutes of user and system time, most of it the Verilator runs of `make coverage` (2,458 s of that run's wall time). On a machine with 2 cores that is about 2.5 hours, past the 120-minute limit. Release 1.0 took 139 |
@@ -164,13 +166,15 @@ names the target that measured it.
   low from time zero, so when it starts low there is no falling edge and the
   asynchronous resets act only at the first rising clock edge. The Verilator
   runs therefore start from zero.
-- After reset from an unknown state, 379 of the 39,494 flops with a reset
+- After reset from an unknown state, 455 of the 39,785 flops with a reset
   take an unknown value again within 2,000 cycles, because they load from
-  storage that no reset clears: the gate list scheduler's head index (352)
-  and run reach (3), a stream filter's oversize handle (14), the egress open
-  line (9) and the pass bit of the ingress verdict (1). Each is read only
-  under a valid flag that needs a write first. That comes from reading the
-  RTL and is not proved, and no control output at the ports turns unknown.
+  storage that no reset clears: the gate list scheduler's head index (352),
+  the wire times of its lead and wire stages (76) and its queue's reach (3),
+  a stream filter's oversize handle (14), the egress open line (9) and the
+  pass bit of the ingress verdict (1). Each is read only under a valid flag
+  that needs a write first, the stage times only while a stage holds a state
+  that came from a written entry. That comes from reading the RTL and is not
+  proved, and no control output at the ports turns unknown.
 - With a gate list running, an admin bank write answers PSLVERR from the
   walker's switch to the new list, which comes one horizon before the last
   old event ahead of ConfigChangeTime and so can be well before it. A
@@ -187,21 +191,56 @@ names the target that measured it.
   disable rule clears it at the first clock edge, before anything reads it.
   The other survivors (M04, M06, M10, M12) pass only through a proof record
   of `make mutants-equiv` that matches the current files.
-- The layout meets the clock at the slow corner by +11.9 ps, on the path
+- The layout meets the clock at the slow corner by +4.9 ps, on the path
   from the encoder's output register to `xgmii_tx_o`, whose budget leaves
   the port 35% of the period for the route to the pin and a load of two
-  branches. Small changes elsewhere move that figure.
-- A forward time step that passes several entries puts them on
-  `tx_gate_state_o` one a cycle, so only the first meets the 2-cycle target
-  and the *k*-th comes in cycle *k* + 1 after the step. Entries that the
-  walker had not yet queued come at its pace, about one every two cycles, and
-  while a config change cuts the queue the passed entries take the normal
-  apply path, up to six cycles more (the specification's Time steps section).
-- A frame tagged by sequence generation whose stated `len` is 2042 to 2047
-  gets a length that wraps past 2047 when the R-tag's 6 bytes are added. From
-  reading the RTL, the queues then judge it against a limit of a few bytes
-  and drop it as `DROP_SDU`, the count of a frame over any `Q_MAX_SDU`. No
-  test sends such a frame.
+  branches. The first layout of the current RTL missed by 47.1 ps on
+  `ptp_time_i`, which the hold repair had padded past its setup share, and
+  passed once that repair stopped at a hold slack just under 0. Small
+  changes elsewhere move these figures.
+- After a forward time step the state in force reaches `tx_gate_state_o`
+  by cycle 2 only when it and the entry after it are among the eight entries
+  that the scheduler holds in flops. A state in force *n* entries further on
+  comes by cycle *n* + 10 (cycle 12 for *n* = 7 in `unit-gcl_sched`), and
+  none is read while a config change cuts the queue. Entries that the walker
+  had not queued, which needs a step past the queue's horizon and so a
+  raised `STEP_THRESHOLD`, are each shown as they arrive, the first in cycle
+  15 and then one every two cycles (`gcl_step_ladder_far_10g`, a known
+  failure of the suite).
+- The scheduler sees `ptp_time_i` one cycle after the port, so a backward
+  time step first seen in the cycle before an entry's change shows that entry
+  on `tx_gate_state_o` for one cycle before the gates go back, up to the step
+  size early (`gcl_step_back_lead1_10g`, `gcl_step_back_lead1_1g` and
+  `gcl_step_back_lead1_far_10g`, known failures of the suite).
+- After a restart the entry in force waits at most eight cycles for its
+  successor. When the walker takes longer and the successor is due as well,
+  the entry in force is shown briefly.
+- The wire times of the prefetched entries are worked out with the egress
+  latency in force when an entry is prefetched, so a change of
+  `EGRESS_LATENCY` reaches entries already in the slots only in even time,
+  through the apply compare. From reading the RTL.
+- When the first entry of a new list is applied without being shown after a
+  forward step, `CONFIG_CHANGED` rises when that entry is applied, up to
+  several cycles after the gates changed. From reading the RTL.
+- A backward step that follows a forward step within a few cycles leaves the
+  entries marked as superseded by the first applied without being shown.
+  From reading the RTL.
+- A frame that states a `len` of 17 or more but is 16 bytes or shorter gets
+  6 added to its length by sequence generation but no tag. From reading the
+  RTL.
+- A `SEL_CTRL` write that moves a class to the preemptable MAC leaves the
+  cut-through flag of frames already queued in that class. From reading the
+  RTL. No test builds the case.
+- The receiver finds an oversize frame only when the word after its first
+  byte past the limit arrives, because the last bytes are held back as a
+  possible CRC. A code error in either word therefore wins (the
+  specification's Counters).
+- `gcl_step_random_10g` fails with seed 79, on the old RTL as well: a frame
+  that started legitimately on the old time base is blamed, because the
+  testbench excuses only frames whose gate it saw open in the four cycles
+  before the step. The listed seed passes. `gcl_step_wire_*` still lets a
+  change in flight land on the old time base after a backward step, which is
+  looser than the Apply timing rule that `gcl_step_back_*` checks.
 - A cut-through express frame decided before a `GCL_CTRL` write that closes
   its gate could start later than the interface chapter's bound when its
   data channel stays silent, because the MAC merge lets such a start wait.
@@ -244,9 +283,11 @@ has been shown so far.
   nanoseconds and 32-bit fraction with registered carries, the synchronized
   increment the local one times (1 + y) with a clamp of up to 1000 ppm,
   steps with a step count, a host read of both clocks in one cycle, and the
-  grandmaster's set, step and trim. A reset on `rst_n` alone is taken in on
-  the clock, so no request to the clock unit is cleared between edges, and
-  it keeps the clocks, their increments and rate, and `ptp_time_o` running.
+  grandmaster's set, step and trim. Either reset alone is taken in on the
+  clock, so neither a request to the clock unit nor `ptp_time_o` changes
+  between edges. A reset on `rst_n` alone keeps the clocks, their increments
+  and rate, and `ptp_time_o` running, and after it the servo brings the
+  synchronized increment back in line with the local one.
 - Timestamp taps on each port's receive and transmit XGMII at 1, 2.5 and
   10 Gb/s, from the lane, a 16-fraction-bit phase and latency registers,
   with parsing, FCS and length checks at word rate, SMD-S and SMD-C
@@ -291,12 +332,12 @@ gives every test's figure.
 | Master Sync | within 64 cycles of its trigger | 21 cycles (`sync_eight_ports_fu`) |
 | Follow_Up, eight ports active | within 256 cycles | 232 cycles, no message or job lost (`sync_eight_ports_fu`) |
 | With two real ports | time error and gate changes on the synchronized time | 0.013 ns time error, gate changes at most 1.88 ns late against the grandmaster (`ts_ports_*`) |
-| Clock | 533 MHz (1876 ps) in ASAP7 | +89.3 ps worst setup slack, 175,684 cells and 45,760 flops at four ports (synthesis step of `make pnr-tsync`); +27.8 ps, 316,795 cells and 81,837 flops at eight ports (`make synth-tsync-eight`) |
-| Layout | every net routed, no router DRC violation, no negative setup or hold slack at both corners | whole core at four ports on a 251.5 um square die at 48.6% utilization: 0 unrouted nets of 201,038, 0 router violations, setup +115.4 ps (slow) and +318.9 ps (fast), hold +54.2 ps (slow) and +16.6 ps (fast) (`make pnr-tsync`) |
-| Equivalence | routed netlist proved equal to its RTL | proved in two links, each with exit 0: the synthesized netlist that layout read against the RTL (85 s, 5.1 GB, with the control rule off, see the known issues) and the routed netlist against it, register by register (12 s) (`make equiv-tsync`) |
-| Gate-level test | the synthesized core passes a top-level test | `sync_lock_offsets_below` passes with netlist cores: peer delay, Sync and Follow_Up, and the end station's servo locking from 1 ns below its step threshold in 8 intervals (`make gls-tsync`, 438 s) |
-| Reset from an unknown state | every control output known from the first cycle after reset | every listed control output known in each of the 17,268 cycles after reset, 29,004 of 45,760 flops still unknown then, 64 of them among the 16,496 flops with a reset (`make reset-x-tsync`) |
-| Proofs | ordering, nothing lost or duplicated, progress within a bound | job queue, clock unit and frame builder proved unbounded (k-induction at depths 6, 5 and 10); the arithmetic unit's answer times bounded at 45 cycles past its covers' step 40, the clock through a reset on `rst_n` alone bounded at 24 past its covers' step 13, and a reset on `rst_n` falling between clock edges bounded at 32 half-cycle steps past its covers' step 29 (`tsync/reset_edge.sby`); six planted bugs each caught (`make formal`) |
+| Clock | 533 MHz (1876 ps) in ASAP7 | +15.7 ps worst setup slack, at `tx_ce_i` with the cross-chip budget of the tap inputs, 174,433 cells and 45,762 flops at four ports (synthesis step of `make pnr-tsync`); +2.3 ps, 316,586 cells and 81,839 flops at eight ports (`make synth-tsync-eight`) |
+| Layout | every net routed, no router DRC violation, no negative setup or hold slack at both corners | whole core at four ports on a 251.4 um square die at 48.7% utilization: 0 unrouted nets of 200,308, 0 router violations, setup +15.2 ps (slow, `tx_ce_i` to the transmit tap's input register) and +232.7 ps (fast), hold +53.2 ps (slow) and +15.7 ps (fast) (`make pnr-tsync`) |
+| Equivalence | routed netlist proved equal to its RTL | proved in two links, each with exit 0: the synthesized netlist that layout read against the RTL (46 s, 5.3 GB, with the control rule off, see the known issues) and the routed netlist against it, register by register (7 s) (`make equiv-tsync`) |
+| Gate-level test | the synthesized core passes a top-level test | `sync_lock_offsets_below` passes with netlist cores: peer delay, Sync and Follow_Up, and the end station's servo locking from 1 ns below its step threshold in 8 intervals (`make gls-tsync`, 104 s) |
+| Reset from an unknown state | every control output known from the first cycle after reset | every listed control output known in each of the 17,268 cycles after reset, 27,310 of 45,762 flops still unknown then, 64 of them among the 16,498 flops with a reset (`make reset-x-tsync`) |
+| Proofs | ordering, nothing lost or duplicated, progress within a bound | job queue, clock unit and frame builder proved unbounded (k-induction at depths 6, 5 and 10); the arithmetic unit's answer times bounded at 45 cycles past its covers' step 40, the clock and the servo's refresh through a reset on `rst_n` alone bounded at 36 past its covers' step 33, and either reset falling between clock edges bounded at 32 half-cycle steps past its covers' step 29 (`tsync/reset_edge.sby`); eight planted bugs each caught (`make formal`) |
 | Coverage | 90% of lines and branches | 98.4% of lines (2,312 of 2,350) and 97.5% of branches (1,008 of 1,034) of `rtl/tsync/`, tallied from the core's own runs with 478 points whose statement is a `return` left out; every core test, two-port test and unit seed of the core passes under Verilator but `ts_reset_core_sync` (below). A figure below 90% fails `make coverage` (`make coverage` in `.ci/run`) |
 
 ### Known issues of the core
@@ -326,8 +367,8 @@ gives every test's figure.
   gate-level test (`sync_lock_offsets_below`) runs without timing.
 - The core's first equivalence link runs with the checker's control rule
   off and without its check that every clear comes from one input or a
-  plain synchronizer, because the core's reset on `rst_n` asserts on the
-  clock through a synchronizer that the checker refuses as a clear source.
+  plain synchronizer, because both of the core's resets assert on the clock
+  through synchronizers that the checker refuses as a clear source.
   Glitches on the core's clocks and resets are therefore not looked for
   there (`tools/README.rst`).
 - After reset from an unknown state, 64 of the 16,496 flops with a reset
@@ -350,25 +391,32 @@ gives every test's figure.
   `rand_sync` has no reset, role or speed change, because the Sync path's
   reference model does not follow them. Those are covered with peer delay
   alone (`rand_roles`, `rand_resets`) and by the directed tests.
-- No test reaches the refusal of `TIME_CMD` while `SET_NS` holds 10^9 or
-  more (only a reset of the clock unit in the middle of a write can leave
-  it there), and no test checks the egress time-out of a Sync that a new
-  trigger reuses while it waits at the frame builder.
-- The proof of a reset on `rst_n` between clock edges
+- The refusal of `TIME_CMD` while `SET_NS` holds 10^9 or more stays in the
+  registers, but since `time_rst_n` is taken in on the clock no access or
+  reset can leave `SET_NS` there, so no test reaches it. No test checks the
+  egress time-out of a Sync that a new trigger reuses while it waits at the
+  frame builder.
+- The proof of either reset falling between clock edges
   (`tsync/reset_edge.sby`) treats a clear between edges as the failure but
   does not model metastability, and a rate load cut by the reset is not
-  reached within its depth of 32 steps.
-- A reset on `time_rst_n` alone still clears the clock unit at once, while
-  the core's captures and servo, which sample the clock unit, run on. The
-  values they take in that cycle are of a clock that has just been reset and
-  are not used as a time, but a capture flop can go metastable. No test or
-  proof looks at it.
-- `tx_ce_i` and `rx_ce_i` come from each port's PCS under the ordinary 30%
-  budget and feed the stamp captures before any register, so a route from a
-  PCS across the chip is not budgeted for them as it is for the time bus and
-  the transmit taps.
+  reached within its depth of 32 steps. The proof of the servo's refresh
+  after a core reset (`tsync/reset.sby`) is bounded at 36 steps and leaves
+  the arithmetic answers free, so the value of `LOCAL_INC` times (1 + y) is
+  checked only in simulation.
+- When one reset falls while the other is already low, the part that is not
+  yet in reset is still cleared between edges, because both low must clear
+  at once at power-up and nothing tells the two cases apart.
+- The servo's refresh of the synchronized increment also runs after
+  power-up and after every core reset, so a `LOCAL_INC_NS` or `TRIM` write in
+  the first cycles after the release waits about 20 cycles for its job.
+  `SYNC_INC` reads a new value three cycles before the clock unit uses it,
+  after a refresh as after any write.
 - The eight-port configuration is synthesized with the four-port load on
   `ptp_time_o`.
+- The tap inputs from each port's PCS arrive 80% into the cycle, and their
+  clock enables load the taps' input registers directly, so the core's
+  layout meets the clock by +15.2 ps on `tx_ce_i` and the eight-port
+  synthesis by +2.3 ps. Small changes elsewhere move these figures.
 
 ## Layout
 
