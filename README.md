@@ -129,8 +129,8 @@ names the target that measured it.
 | Gate-level test | the synthesized port passes a top-level test with frames both ways, the gate list, preemption and the classifier | `sys_all_10g` passes on the netlist that was laid out, 80 us simulated in 32 s (`make gls`) |
 | Reset from an unknown state | every control output known from the first cycle after reset | every listed control output known in each of the 2,000 cycles after reset, 37,113 of 78,838 flops still unknown then, 455 of them among the 39,785 flops with a reset (`make reset-x`) |
 | Proofs | the four properties proved, or bounded past their covers | recovery unbounded (k-induction), reassembly, gate and express wait bounded at depths 33, 33 and 38, past their covers' steps 32, 32 and 37; four planted bugs each caught (`make formal`) |
-| Coverage | 90% of lines and branches, every cover point hit | 98.7% of lines (5,265 of 5,334) and 97.5% of branches (2,110 of 2,163) of the port's files in `rtl/`, with 143 points whose statement is a `return` left out because Verilator counts none of them, and 135 of 135 cover point bins hit, over every top-level test and unit seed of the port under Verilator (`make coverage` in `.ci/run`) |
-| CI | within about 180 core-minutes | not met. A `.ci/run` on a fresh clone took 46.1 minutes on 8 cores and 304 core-minutes of user and system time, most of it the Verilator runs of `make coverage` (2,458 s of that run's wall time). On a machine with 2 cores that is about 2.5 hours, past the 120-minute limit. Release 1.0 took 139 |
+| Coverage | 90% of lines and branches, every cover point hit | 98.6% of lines (5,368 of 5,442) and 97.5% of branches (2,135 of 2,190) of the port's files in `rtl/`, with 143 points whose statement is a `return` left out because Verilator counts none of them, and 135 of 135 cover point bins hit, over every top-level test and unit seed of the port under Verilator (`make coverage` in `.ci/run`) |
+| CI | within about 180 core-minutes | not met. A `.ci/run` on a fresh clone took 29.8 minutes on 8 cores and 202 core-minutes of user and system time, most of it the Verilator runs of `make coverage` (1,590 s of that run's wall time), with the port's equivalence check running beside it for its first three minutes. On a machine with 2 cores that is about 1.7 hours, within the 120-minute limit with little room. The run before the last changes took 304 core-minutes on the same machine, and what makes that difference has not been looked into. Release 1.0 took 139 |
 
 ## Known issues
 
@@ -338,7 +338,7 @@ gives every test's figure.
 | Gate-level test | the synthesized core passes a top-level test | `sync_lock_offsets_below` passes with netlist cores: peer delay, Sync and Follow_Up, and the end station's servo locking from 1 ns below its step threshold in 8 intervals (`make gls-tsync`, 104 s) |
 | Reset from an unknown state | every control output known from the first cycle after reset | every listed control output known in each of the 17,268 cycles after reset, 27,310 of 45,762 flops still unknown then, 64 of them among the 16,498 flops with a reset (`make reset-x-tsync`) |
 | Proofs | ordering, nothing lost or duplicated, progress within a bound | job queue, clock unit and frame builder proved unbounded (k-induction at depths 6, 5 and 10); the arithmetic unit's answer times bounded at 45 cycles past its covers' step 40, the clock and the servo's refresh through a reset on `rst_n` alone bounded at 36 past its covers' step 33, and either reset falling between clock edges bounded at 32 half-cycle steps past its covers' step 29 (`tsync/reset_edge.sby`); eight planted bugs each caught (`make formal`) |
-| Coverage | 90% of lines and branches | 98.4% of lines (2,312 of 2,350) and 97.5% of branches (1,008 of 1,034) of `rtl/tsync/`, tallied from the core's own runs with 478 points whose statement is a `return` left out; every core test, two-port test and unit seed of the core passes under Verilator but `ts_reset_core_sync` (below). A figure below 90% fails `make coverage` (`make coverage` in `.ci/run`) |
+| Coverage | 90% of lines and branches | 98.4% of lines (2,314 of 2,352) and 97.5% of branches (1,009 of 1,035) of `rtl/tsync/`, tallied from the core's own runs with 478 points whose statement is a `return` left out; every core test, two-port test and unit seed of the core passes under Verilator but `ts_reset_core_sync` (below). A figure below 90% fails `make coverage` (`make coverage` in `.ci/run`) |
 
 ### Known issues of the core
 
@@ -375,11 +375,12 @@ gives every test's figure.
   stay unknown: each transmit tap's copy of the Pdelay_Resp sequenceId,
   which it copies from the responder's unreset field and reads only while
   the slot's valid bit is set (`make reset-x-tsync`).
-- CI is over its budget of about 180 core-minutes, at 304 measured in a
-  `.ci/run` on 8 cores, most of it the core's suite under Verilator. On a
-  machine with 2 cores it would pass the 120-minute limit. Three loaded
-  chains have been moved out of CI; the next steps are shorter chain tests
-  and cheaper Verilator builds of the core's testbench.
+- CI is over its budget of about 180 core-minutes, at 202 measured in the
+  last `.ci/run` on 8 cores and 304 in the one before, most of it the core's
+  suite under Verilator. On a machine with 2 cores the higher figure would
+  pass the 120-minute limit. Three loaded chains have been moved out of CI;
+  the next steps are shorter chain tests and cheaper Verilator builds of the
+  core's testbench.
 - No test drives a counter to its stop at 0xFFFFFFFF.
 - `ts_reset_core_sync` fails under Verilator alone and is listed in
   `dv/coverage/known_verilator.tsv`. The test expects every counter of the
