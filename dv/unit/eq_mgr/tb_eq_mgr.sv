@@ -812,6 +812,23 @@ module tb_eq_mgr;
     long_preempt = 1'b0;
   endtask
 
+  // No errors, liars or flushes, for phases that count every frame
+  task automatic fault_free_knobs();
+    error_pct = 0;
+    liar_pct = 0;
+    flush_pct = 0;
+    dry_flush_pct = 0;
+  endtask
+
+  // Stop the fabric, let the held queues fill up, then release and drain
+  task automatic release_held(input string label);
+    fabric_on = 1'b0;
+    while (tx_frame != null) run_cycles(1);
+    run_cycles(40);
+    hold_class = '0;
+    drain(label);
+  endtask
+
   // Reset in traffic, then a word offered in the first cycle after it
   task automatic phase_reset_in_traffic();
     default_knobs();
@@ -904,11 +921,8 @@ module tb_eq_mgr;
     send_class[cls] = 1'b1;
     hold_class[cls] = 1'b1;
     ctrl.max_sdu[cls] = 11'($urandom_range(2041, 2047));
-    error_pct = 0;
-    liar_pct = 0;
+    fault_free_knobs();
     ct_pct = 0;
-    flush_pct = 0;
-    dry_flush_pct = 0;
     gap_pct = 0;
     frame_gap_max = 0;
     lenvalid_pct = 0;
@@ -916,30 +930,19 @@ module tb_eq_mgr;
     len_max = 400;
     first_id = next_id;
     while (next_id - first_id < 60) run_cycles(1);
-    fabric_on = 1'b0;
-    while (tx_frame != null) run_cycles(1);
-    run_cycles(40);
-    hold_class = '0;
-    drain("sdu of 256 lines, no length");
+    release_held("sdu of 256 lines, no length");
     default_knobs();
     send_class = '0;
     send_class[cls] = 1'b1;
     hold_class[cls] = 1'b1;
-    error_pct = 0;
-    liar_pct = 0;
+    fault_free_knobs();
     ct_pct = 0;
-    flush_pct = 0;
-    dry_flush_pct = 0;
     lenvalid_pct = 100;
     len_min = 2041;
     len_max = 2047;
     ctrl.max_sdu[cls] = 11'd2047;
     run_cycles(8000);
-    fabric_on = 1'b0;
-    while (tx_frame != null) run_cycles(1);
-    run_cycles(40);
-    hold_class = '0;
-    drain("stated lengths of 256 lines");
+    release_held("stated lengths of 256 lines");
     ctrl.max_sdu[cls] = 11'd1524;
   endtask
 
@@ -959,11 +962,8 @@ module tb_eq_mgr;
       ctrl.ct_enable = '0;
       ctrl.ct_enable[cls] = 1'b1;
       ctrl.ct_threshold = 8'($urandom_range(0, 8));
-      error_pct = 0;
-      liar_pct = 0;
+      fault_free_knobs();
       ct_pct = 100;
-      flush_pct = 0;
-      dry_flush_pct = 0;
       gap_pct = 0;
       frame_gap_max = 0;
       take_pct[MacExpress] = 100;
@@ -973,11 +973,8 @@ module tb_eq_mgr;
       carry_pct = 50;
       first_id = next_id;
       while (next_id - first_id < 48) run_cycles(1);
-      fabric_on = 1'b0;
-      while (tx_frame != null) run_cycles(1);
-      run_cycles(40);
-      hold_class = '0;
-      drain(round == 0 ? "tagged lengths past 2047, held" : "tagged lengths past 2047, flowing");
+      release_held(round == 0 ? "tagged lengths past 2047, held" :
+                                "tagged lengths past 2047, flowing");
     end
     ctrl.max_sdu[cls] = 11'd1524;
     ctrl.ct_enable = '0;
@@ -996,11 +993,8 @@ module tb_eq_mgr;
       send_class = 8'b1000_0001;
       ctrl.ct_enable = 8'b1110_0000;
       ctrl.ct_threshold = 8'(threshold);
-      error_pct = 0;
-      liar_pct = 0;
+      fault_free_knobs();
       ct_pct = 100;
-      flush_pct = 0;
-      dry_flush_pct = 0;
       gap_pct = 0;
       frame_gap_max = 20;
       take_pct[MacExpress] = 100;
