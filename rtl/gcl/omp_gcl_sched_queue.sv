@@ -761,12 +761,9 @@ module omp_gcl_sched_queue
   logic                applied_any_q;
   logic [SecWidth-1:0] applied_sec_q;
   logic [ NsWidth-1:0] applied_ns_q;
-  logic                wire_take;
-  logic                wire_take_q;
 
   assign slot_valid_shape = slot_valid_q + 1'b1;
   assign skip_shape = skip_q + 1'b1;
-  assign wire_take = !flush_i && (direct || view_late || last_late || (lead_leave && !take_back));
 
   always_comb begin
     for (int unsigned j = 0; j < NumSlots; j++) begin
@@ -777,14 +774,12 @@ module omp_gcl_sched_queue
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       applied_any_q <= 1'b0;
-      wire_take_q   <= 1'b0;
     end else begin
       if (pop) begin
         applied_any_q <= 1'b1;
         applied_sec_q <= slot_q[0].sec;
         applied_ns_q  <= slot_q[0].ns;
       end
-      wire_take_q <= wire_take;
       if (flush_i) begin
         applied_any_q <= 1'b0;
       end
@@ -886,7 +881,7 @@ module omp_gcl_sched_queue
 
   never_early_on_wire_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wire_take_q |-> check_ns + longint'(InputLagNs) >=
+      wire_took_q |-> check_ns + longint'(InputLagNs) >=
       full_ns(ptp_time_i.sec, wire_q.at.sec, wire_q.at.ns) + longint'(MarginNs));
 `endif
 
