@@ -175,8 +175,10 @@ module tb_mm_tx;
   int                  seen_hold_cuts = 0;
   int                  seen_express_cuts = 0;
   int                  seen_budget_cuts = 0;
+  int                  start_cycle = 0;
   int                  last_verify_cycle = 0;
   int                  verify_spacing_min = 1 << 30;
+  int                  verify_spacing_max = 0;
   int                  verify_rsp_at = -1;
   bit                  auto_respond = 1'b1;
 
@@ -505,10 +507,12 @@ module tb_mm_tx;
       if (code == SmdV) begin
         seen_verify++;
         if (seen_verify > 1) begin
-          if (cycle - last_verify_cycle < verify_spacing_min)
-            verify_spacing_min = cycle - last_verify_cycle;
+          if (start_cycle - last_verify_cycle < verify_spacing_min)
+            verify_spacing_min = start_cycle - last_verify_cycle;
+          if (start_cycle - last_verify_cycle > verify_spacing_max)
+            verify_spacing_max = start_cycle - last_verify_cycle;
         end
-        last_verify_cycle = cycle;
+        last_verify_cycle = start_cycle;
         if (auto_respond) verify_rsp_at = cycle + $urandom_range(3, 20);
       end else begin
         seen_respond++;
@@ -657,6 +661,7 @@ module tb_mm_tx;
                 end
               end
               in_packet = 1'b1;
+              start_cycle = cycle;
               saw_error = 1'b0;
               raw.delete();
               word_hold.delete();
@@ -1079,10 +1084,24 @@ module tb_mm_tx;
     auto_respond = 1'b0;
     seen_verify = 0;
     verify_spacing_min = 1 << 30;
+    verify_spacing_max = 0;
     clear_counts();
     ctrl.preempt_enable = 1'b1;
     begin
       int waited;
+      int verify_cycles;
+      int enable_period;
+      int spacing_slack;
+      int failed_after;
+      verify_cycles = VerifyTimeMs * Cfg.cycles_per_ms;
+
+      // Only verify mPackets are on the link here, so none waits for a frame or
+      // its gap. A start word can trail the timer by the path to the wire and
+      // part of an enable period, and the sink takes it up to one enable period
+      // after the DUT puts it out.
+      enable_period = (CeDenominator + ce_step - 1) / ce_step;
+      spacing_slack = int'(TxDecisionToWire) + 2 * (enable_period - 1);
+
       waited = 0;
       while (info.verify_status != VerifyFailed &&
              waited < 20 * VerifyTimeMs * Cfg.cycles_per_ms) begin
@@ -1090,13 +1109,30 @@ module tb_mm_tx;
         waited++;
         if (info.verify_status != VerifyVerifying && info.verify_status != VerifyFailed)
           fail("status while verifying");
+        if (seen_verify > 0 && !in_packet && info.verify_status != VerifyFailed &&
+            cycle - last_verify_cycle > verify_cycles + spacing_slack) begin
+          fail($sformatf("no verify mPacket and no failed status %0d cycles after a verify start",
+                         cycle - last_verify_cycle));
+          break;
+        end
       end
+      failed_after = cycle - last_verify_cycle;
+
       if (info.verify_status != VerifyFailed || info.preempt_active)
         fail("verification did not fail");
+      // The sink takes the last start word up to one enable period late, and the
+      // status is read a cycle after it changes
+      else if (failed_after < verify_cycles - (enable_period - 1) || failed_after > verify_cycles)
+        fail($sformatf("failed status %0d cycles after the last verify start", failed_after));
       if (seen_verify != 3 || ev_verify != 3)
         fail($sformatf("%0d verify mPackets sent", seen_verify));
       if (verify_spacing_min < VerifyTimeMs * Cfg.cycles_per_ms)
         fail($sformatf("verify mPackets %0d cycles apart", verify_spacing_min));
+      if (verify_spacing_max > verify_cycles + spacing_slack)
+        fail($sformatf("verify mPackets up to %0d cycles apart", verify_spacing_max));
+      if (info.verify_status == VerifyFailed && seen_verify > 1)
+        $display("verify mPackets %0d to %0d cycles apart, failed status after %0d cycles",
+                 verify_spacing_min, verify_spacing_max, failed_after);
     end
     traffic(10, 10, 400, 300);
     wait_quiet("failed");
