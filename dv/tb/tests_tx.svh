@@ -862,30 +862,74 @@ task automatic test_tx_verify_fail();
   int unsigned verify_cycles[$];
   int unsigned started;
   int unsigned ms_cycles;
-  watchdog_cycles = cycle + 4_000_000;
+  int unsigned verify_ms;
+  int unsigned period;
+  int unsigned bound;
+  int unsigned expiry;
+  int unsigned early;
+  int unsigned late;
+  int unsigned failed_cycle;
+  string starts;
+  localparam int unsigned PollCycles = 2000;
+
+  verify_ms = tx_plusarg("VERIFY_MS", 1);
   ms_cycles = 533_333;
-  tx_preemption(8'h0F, 1'b1, 1'b0, 0, 1);
+  period = verify_ms * ms_cycles;
+  bound = 5 * period;
+  watchdog_cycles = cycle + verify_ms * 4_000_000;
+  tx_preemption(8'h0F, 1'b1, 1'b0, 0, verify_ms);
   started = cycle;
   reg_read(RegMmStatus, status);
   if (status[2:0] != 3'd2)
     tb_fail($sformatf("VERIFY_STATUS %0d after enable, expected 2", status[2:0]));
-  forever begin
-    wait_cycles(5000);
+
+  // Up to the third verify mPacket
+  while (status[2:0] == 3'd2 && verify_seen < 3 && cycle - started <= bound) begin
+    wait_cycles(PollCycles);
     reg_read(RegMmStatus, status);
-    if (status[2:0] != 3'd2 || cycle - started > 5 * ms_cycles) break;
   end
-  if (status[2:0] != 3'd4)
-    tb_fail($sformatf("VERIFY_STATUS %0d, expected 4 (failed)", status[2:0]));
-  if (status[4]) tb_fail("PREEMPT_ACTIVE with verification failed");
-  if (verify_seen != 3) tb_fail($sformatf("%0d verify mPackets, expected 3", verify_seen));
   foreach (mpackets[i]) begin
     if (mpackets[i].kind == KindVerify) verify_cycles.push_back(mpackets[i].start_cycle);
   end
+
+  // Timer after the third verify mPacket
+  // Failure is due one period after its start word. We expect verifying 1%
+  // early, as the spacing allows, and failed within two polling steps late,
+  // one for the step itself and one for the read.
+  early = period / 100;
+  late  = 2 * PollCycles;
+  if (verify_cycles.size() >= 3) begin
+    expiry = verify_cycles[2] + period;
+    if (cycle < expiry - early) wait_cycles(expiry - early - cycle);
+    reg_read(RegMmStatus, status);
+    if (status[2:0] != 3'd2) begin
+      tb_fail($sformatf("VERIFY_STATUS %0d %0d cycles after the third verify mPacket, expected 2",
+                        status[2:0], cycle - verify_cycles[2]));
+    end
+  end
+  while (status[2:0] == 3'd2 && cycle - started <= bound) begin
+    wait_cycles(PollCycles);
+    reg_read(RegMmStatus, status);
+  end
+  failed_cycle = cycle;
+  if (status[2:0] != 3'd4) begin
+    tb_fail($sformatf("VERIFY_STATUS %0d, expected 4 (failed)", status[2:0]));
+  end else if (verify_cycles.size() >= 3 && failed_cycle > expiry + late) begin
+    tb_fail($sformatf(
+            "verification failed %0d cycles after the third verify mPacket, expected %0d ms",
+            failed_cycle - verify_cycles[2], verify_ms));
+  end
+  foreach (verify_cycles[i]) starts = {starts, $sformatf(" %0d", verify_cycles[i])};
+  $display("verify fail: %0d ms, verify mPackets at cycles%s, failed by cycle %0d", verify_ms,
+           starts, failed_cycle);
+  if (status[4]) tb_fail("PREEMPT_ACTIVE with verification failed");
+  if (verify_seen != 3) tb_fail($sformatf("%0d verify mPackets, expected 3", verify_seen));
   for (int i = 1; i < verify_cycles.size(); i++) begin
     int unsigned spacing;
     spacing = verify_cycles[i] - verify_cycles[i-1];
-    if (spacing < ms_cycles - ms_cycles / 100 || spacing > ms_cycles + ms_cycles / 100) begin
-      tb_fail($sformatf("verify mPackets %0d cycles apart, expected 1 ms", spacing));
+    if (spacing < period - period / 100 || spacing > period + period / 100) begin
+      tb_fail($sformatf("verify mPackets %0d cycles apart, expected %0d ms (%0d cycles)", spacing,
+                        verify_ms, period));
     end
   end
   tx_expect_counter(RegVerifySent, 3, "VERIFY_SENT");
@@ -899,7 +943,7 @@ task automatic test_tx_verify_fail();
   end
 
   // Clearing PREEMPT_ENABLE returns the status to initial
-  tx_preemption(8'h0F, 1'b0, 1'b0, 0, 1);
+  tx_preemption(8'h0F, 1'b0, 1'b0, 0, verify_ms);
   wait_cycles(20);
   reg_read(RegMmStatus, status);
   if (status[2:0] != 3'd1)
@@ -1789,7 +1833,7 @@ task automatic run_tx_test(input string name, output bit found);
   else if (name.substr(0, 16) == "tx_preempt_random") test_tx_preempt_random();
   else if (name == "tx_hold") test_tx_hold();
   else if (name.substr(0, 9) == "tx_abandon") test_tx_abandon();
-  else if (name == "tx_verify_fail") test_tx_verify_fail();
+  else if (name.substr(0, 13) == "tx_verify_fail") test_tx_verify_fail();
   else if (name.substr(0, 7) == "tx_reset") test_tx_reset();
   else if (name == "tx_regs") test_tx_regs();
   else if (name.substr(0, 12) == "tx_throughput") test_tx_throughput();
