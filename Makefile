@@ -92,7 +92,8 @@ model: | $(BUILD)
 	$(PYTHON) dv/model/run_models.py --build $(BUILD)/model
 
 # SymbiYosys proofs and the planted bugs of dv/formal/planted_bugs.tsv, as
-# many tasks at a time as make's -j or the cores allow, each with its own limit
+# many tasks at a time as make's -j or the cores allow, each with its own
+# limit of CPU seconds
 formal: | $(BUILD)
 	cd dv/formal && $(PYTHON) run_formal.py --build $(abspath $(BUILD))/formal --planted
 

@@ -243,15 +243,21 @@ Proofs
 ``make formal`` runs every SymbiYosys task under ``dv/formal`` and then the
 planted bugs of ``dv/formal/planted_bugs.tsv``, as many tasks at a time as
 make's ``-j`` gives or else as the machine has cores. Each setup sets its own
-time limit (1,500 s for the transmit setups, 900 s for reassembly and 300 s
-for FRER), and the runner stops a task 60 s after it. The longest task took
-700 s on the loaded machine. The run prints one line per task
+limit with the ``timeout`` option (1,500 s for the transmit setups, 900 s for
+reassembly and 300 s for FRER). The limit counts the CPU time of the task and
+every process it starts, not wall time, because a loaded machine should make
+the run slower but not make it fail. SymbiYosys itself would count
+``timeout`` in wall time, and the runner therefore hands it the setup without
+that option and checks the task's CPU time itself every 5 s. A task past its
+limit is stopped as a time-out, and so is a task that still runs after five
+times its limit in wall time. The longest task (``tx_gate:bmc``) takes about
+490 s of CPU time, a third of its limit. The run prints one line per task
 with its status, its depth (``bmc`` and the depth, ``unbounded``, or the
-deepest step a cover reached) and its time. It fails unless every proof and
-every cover passes and every planted bug makes its proof fail, so an
-undecided proof, a time-out, an error, a missing setup or task, and a planted
-bug that passes or no longer applies all fail it. ``make ci`` runs ``make
-formal`` with its planted bugs.
+deepest step a cover reached), and its wall and CPU time. It fails unless
+every proof and every cover passes and every planted bug makes its proof
+fail, so an undecided proof, a time-out, an error, a missing setup or task,
+and a planted bug that passes or no longer applies all fail it. ``make ci``
+runs ``make formal`` with its planted bugs.
 
 There is one setup per property, each with a proof task and a cover task.
 The proofs run at small sizes, which are set through ``omp_cfg_t`` and the

@@ -17,6 +17,8 @@ HERE = pathlib.Path(__file__).resolve().parent
 ROOT = HERE.parent.parent
 PLANTED = HERE / "planted_bugs.tsv"
 LIMIT_SECONDS = 900
+POLL_SECONDS = 5
+WALL_FACTOR = 5
 
 # One setup per property, each with a proof task (bmc or prove) and a cover
 REQUIRED = ["reassembly/reassembly.sby", "tx_gate.sby", "tx_wait.sby", "frer/frer.sby",
@@ -38,6 +40,74 @@ def option(cfg, name):
     return None
 
 
+def without_option(cfg, name):
+    lines = []
+    section = None
+    for line in cfg.splitlines(keepends=True):
+        if line.startswith("["):
+            section = line.strip()
+        if section != "[options]" or line.split()[:1] != [name]:
+            lines.append(line)
+    return "".join(lines)
+
+
+def session_members(session):
+    """Return (pid, CPU seconds) of every live process of the session."""
+    members = []
+    for stat in pathlib.Path("/proc").glob("[0-9]*/stat"):
+        try:
+            fields = stat.read_text().rsplit(")", 1)[1].split()
+        except (OSError, IndexError):
+            continue
+        if int(fields[3]) == session:
+            ticks = sum(int(field) for field in fields[11:15])
+            members.append((int(stat.parent.name), ticks / os.sysconf("SC_CLK_TCK")))
+    return members
+
+
+def reap(proc, seconds=None):
+    """Wait for sby to end, return its tree's CPU seconds or None if it still runs."""
+    end = time.monotonic() + (seconds or 0)
+    while True:
+        pid, status, usage = os.wait4(proc.pid, os.WNOHANG if seconds else 0)
+        if pid:
+            proc.returncode = os.waitstatus_to_exitcode(status)
+            return usage.ru_utime + usage.ru_stime
+        if time.monotonic() > end:
+            return None
+        time.sleep(0.2)
+
+
+def watch(proc, limit):
+    """Wait for sby, return its CPU seconds and the limit that stopped it or None."""
+    start = time.monotonic()
+    used = 0.0
+    while True:
+        cpu = reap(proc, POLL_SECONDS)
+        if cpu is not None:
+            return max(cpu, used), None
+        used = sum(seconds for _, seconds in session_members(proc.pid))
+        if used > limit:
+            stopped = f"limit {limit} CPU s"
+        elif time.monotonic() - start > WALL_FACTOR * limit:
+            stopped = f"wall limit {WALL_FACTOR * limit} s"
+        else:
+            continue
+
+        # sby stops its engines on SIGTERM. They run in process groups of
+        # their own, so whatever is left is killed by session, not by group.
+        proc.terminate()
+        cpu = reap(proc, 30)
+        for pid, _ in session_members(proc.pid):
+            try:
+                os.kill(pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+        if cpu is None:
+            cpu = reap(proc)
+        return max(cpu, used), stopped
+
+
 def run_dir(sby, cfg, root):
     # A setup names its files relative to its own folder or to the root
     body = cfg.split("[files]", 1)[-1].split("\n[", 1)[0]
@@ -50,39 +120,40 @@ def run_dir(sby, cfg, root):
 
 
 def run_task(key, root, workdir):
-    """Run one task, return (key, verdict, depth, seconds, note)."""
+    """Run one task, return (key, verdict, depth, seconds, CPU seconds, note)."""
     path, task = key.split(":")
     sby = root / "dv" / "formal" / path
     start = time.monotonic()
     try:
         cfg = sby_text(["--dumpcfg", str(sby), task])
     except (OSError, subprocess.CalledProcessError):
-        return key, "ERROR", "-", 0.0, "setup unreadable"
+        return key, "ERROR", "-", 0.0, 0.0, "setup unreadable"
     mode = option(cfg, "mode")
     limit = int(option(cfg, "timeout") or LIMIT_SECONDS)
     cwd = run_dir(sby, cfg, root)
     if cwd is None:
-        return key, "ERROR", "-", 0.0, "source files missing"
+        return key, "ERROR", "-", 0.0, 0.0, "source files missing"
+
     # abc can hang when TMPDIR is a long path
     env = dict(os.environ, TMPDIR="/tmp")
-    proc = subprocess.Popen(
-        ["sby", "-f", "-d", str(workdir), str(sby.relative_to(cwd)), task],
-        cwd=cwd, env=env, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-        text=True, start_new_session=True)
-    try:
-        log = proc.communicate(timeout=limit + 60)[0]
-    except subprocess.TimeoutExpired:
-        # sby stops its engines on SIGTERM, a group kill is the last resort
-        proc.terminate()
-        try:
-            log = proc.communicate(timeout=30)[0]
-        except subprocess.TimeoutExpired:
-            os.killpg(proc.pid, signal.SIGKILL)
-            log = proc.communicate()[0]
-        log += "\nDONE (TIMEOUT, stopped by the runner)\n"
-    seconds = time.monotonic() - start
     workdir.parent.mkdir(parents=True, exist_ok=True)
-    pathlib.Path(f"{workdir}.log").write_text(log)
+    logfile = pathlib.Path(f"{workdir}.log")
+
+    # sby would count the timeout option in wall seconds, so we drop it and
+    # count CPU seconds ourselves. The setup comes on stdin, and sby reads its
+    # [files] relative to cwd.
+    with logfile.open("w") as log:
+        proc = subprocess.Popen(
+            ["sby", "-f", "-d", str(workdir)], cwd=cwd, env=env, stdin=subprocess.PIPE,
+            stdout=log, stderr=subprocess.STDOUT, text=True, start_new_session=True)
+    proc.stdin.write(without_option(cfg, "timeout"))
+    proc.stdin.close()
+    cpu, stopped = watch(proc, limit)
+    seconds = time.monotonic() - start
+    log = logfile.read_text()
+    if stopped:
+        log += f"\nDONE (TIMEOUT, stopped by the runner at its {stopped})\n"
+        logfile.write_text(log)
 
     done = re.findall(r"DONE \((\w+)", log)
     verdict = done[-1] if done else "ERROR"
@@ -97,11 +168,11 @@ def run_task(key, root, workdir):
         depth = f"bmc {option(cfg, 'depth')}"
     if fails:
         note = f"{fails[0][0]} fails at step {fails[0][1]}"
-    elif verdict == "TIMEOUT":
-        note = f"limit {limit} s"
+    elif stopped:
+        note = stopped
     elif verdict not in ("PASS", "FAIL"):
         note = f"see {workdir}.log"
-    return key, verdict, depth, seconds, note
+    return key, verdict, depth, seconds, cpu, note
 
 
 def planted_rows():
@@ -188,18 +259,19 @@ def main():
                 continue
             work.append((row["proof"], copy, copy / "run", "FAIL"))
 
-    print("task\tstatus\tdepth\ttime\tnote", flush=True)
+    print("task\tstatus\tdepth\twall\tCPU\tnote", flush=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         runs = {pool.submit(run_task, key, root, workdir): (root, want)
                 for key, root, workdir, want in work}
         for run in concurrent.futures.as_completed(runs):
             root, want = runs[run]
-            key, verdict, depth, seconds, note = run.result()
+            key, verdict, depth, seconds, cpu, note = run.result()
             name = key if root == ROOT else f"planted {root.name} on {key}"
             status = verdict
             if want == "FAIL":
                 status = "caught" if verdict == "FAIL" else f"{verdict}, not caught"
-            print(f"{name}\t{status}\t{depth}\t{seconds:.0f} s\t{note}", flush=True)
+            print(f"{name}\t{status}\t{depth}\t{seconds:.0f} s\t{cpu:.0f} s\t{note}",
+                  flush=True)
             if verdict != want:
                 failed.append(f"{name}: {verdict}")
 
