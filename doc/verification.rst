@@ -599,8 +599,11 @@ Mutants
 -------
 
 ``dv/mutants/mutants.tsv`` holds the deliberate one-line faults drawn by
-``draw_mutants.py``, half in control logic, with the unit test that must catch
+``draw_mutants.py``, half in control logic, with the test that must catch
 each. ``make mutants-ci`` applies each to a copy of the RTL and runs that test.
+M65 is not a drawn fault. It makes the verify timer count its milliseconds down,
+which shows only at a ``VERIFY_TIME`` other than 1 or 3 ms, so the top-level
+test ``tx_verify_fail_2ms`` must catch it at the port's pins.
 A survivor needs a new test, a waiver with its reason in ``waivers.tsv``, or
 an equivalence proof (``make mutants-equiv``, from the reset state). A
 decided proof writes a row in ``proofs.tsv`` with hashes of its job, the
