@@ -300,11 +300,14 @@ interrupts it.
 
 Preemption is active when ``PREEMPT_ENABLE`` is set and either
 ``VERIFY_DISABLE`` is set or verification has succeeded. Verification starts
-when preemption is enabled with verification on. A verify mPacket is sent,
-then again every ``VERIFY_TIME`` ms until an SMD-R is received
-(``VERIFY_STATUS`` succeeded) or verifyLimit mPackets have gone unanswered
-(failed). A received SMD-V makes the transmitter send one SMD-R at the next
-gap. Clearing ``PREEMPT_ENABLE`` returns the status to initial.
+whenever preemption is enabled with verification on, so clearing
+``VERIFY_DISABLE`` starts it anew. A verify mPacket is sent, then again every
+``VERIFY_TIME`` ms until an SMD-R is received (``VERIFY_STATUS`` succeeded) or
+verifyLimit mPackets have gone unanswered (failed). An SMD-R that arrives
+while the next verify mPacket is owed also ends verification, and that
+mPacket is not sent. A received SMD-V makes the transmitter send one SMD-R at
+the next gap. ``VERIFY_STATUS`` reads disabled while ``VERIFY_DISABLE`` is
+set. Otherwise clearing ``PREEMPT_ENABLE`` returns it to initial.
 
 An express frame that is ready to start waits for the preemptable MAC by at
 most the express wait allowance, in bytes at the link speed, plus the
@@ -313,7 +316,10 @@ most the express wait allowance, in bytes at the link speed, plus the
 The first SMD-S after reset carries frame number 0. Padding bytes are zero.
 While a verify or respond mPacket is owed or on the wire, neither MAC takes a
 new start, so the mPacket goes out at the next gap. The verify timer starts
-with the verify mPacket's start word. SMD-R is sent only while
+with the verify mPacket's start word, and its wait ends at the first whole
+millisecond from there at which it has lasted at least the current
+``VERIFY_TIME``. A lower value written during a wait therefore takes effect
+at the next millisecond. SMD-R is sent only while
 ``PREEMPT_ENABLE`` is set, and up to three owed responses are kept.
 
 A frame that runs dry carries ``/E/`` and ``/T/`` in the word that was due.
