@@ -945,6 +945,84 @@ task automatic test_rx_verify_no_response();
   rx_finish(20_000);
 endtask
 
+// VERIFY_DISABLE set with preemption on, an SMD-V answered meanwhile, and
+// verification from the start each time the bit is cleared
+task automatic test_rx_verify_disable();
+  logic [31:0] status;
+  int unsigned waited;
+
+  rx_setup(Speed10G);
+  tx_preemption(8'h0F, 1'b1, 1'b1, 0, 1);
+  wait_cycles(20);
+  reg_read(RegMmStatus, status);
+  if (status[2:0] != 3'd5 || !status[4])
+    tb_fail($sformatf("MM_STATUS 0x%08h at enable, expected disabled and active", status));
+
+  // No verify mPackets while disabled
+  wait_cycles(25_000);
+  if (verify_seen != 0)
+    tb_fail($sformatf("%0d verify mPackets with VERIFY_DISABLE set", verify_seen));
+
+  // The partner verifies us
+  rx_send(omp_rx_ref_pkg::verify_mpacket(SmdV, "verify"));
+  rx_wait_source(10_000);
+  waited = 0;
+  while (respond_seen == 0 && waited < 5000) begin
+    @(posedge clk);
+    waited++;
+  end
+  wait_cycles(2000);
+  if (respond_seen != 1)
+    tb_fail($sformatf("%0d SMD-R sent for one SMD-V with VERIFY_DISABLE set", respond_seen));
+  if (verify_seen != 0)
+    tb_fail($sformatf("%0d verify mPackets with VERIFY_DISABLE set", verify_seen));
+
+  // Cleared twice, with VERIFY_DISABLE set again in between. Each clear
+  // must start a new verification, not restore the earlier success.
+  for (int unsigned round = 1; round <= 2; round++) begin
+    if (round == 2) begin
+      tx_preemption(8'h0F, 1'b1, 1'b1, 0, 1);
+      wait_cycles(20);
+      reg_read(RegMmStatus, status);
+      if (status[2:0] != 3'd5 || !status[4])
+        tb_fail($sformatf(
+                "MM_STATUS 0x%08h on VERIFY_DISABLE again, expected disabled and active", status));
+    end
+
+    tx_preemption(8'h0F, 1'b1, 1'b0, 0, 1);
+    reg_read(RegMmStatus, status);
+    if (status[2:0] != 3'd2 || status[4])
+      tb_fail($sformatf(
+              "MM_STATUS 0x%08h after clear %0d, expected verifying and inactive", status, round));
+    waited = 0;
+    while (verify_seen < round && waited < 20_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (verify_seen != round)
+      tb_fail($sformatf(
+              "%0d verify mPackets after clear %0d, expected %0d", verify_seen, round, round));
+
+    rx_send(omp_rx_ref_pkg::verify_mpacket(SmdR, $sformatf("respond %0d", round)));
+    rx_wait_source(10_000);
+    wait_cycles(200);
+    reg_read(RegMmStatus, status);
+    if (status[2:0] != 3'd3 || !status[4])
+      tb_fail($sformatf(
+              "MM_STATUS 0x%08h after SMD-R %0d, expected succeeded and active", status, round));
+    wait_cycles(2000);
+    if (verify_seen != round || respond_seen != 1)
+      tb_fail($sformatf(
+              "%0d verify and %0d respond mPackets after SMD-R %0d, expected %0d and 1",
+              verify_seen,
+              respond_seen,
+              round,
+              round
+              ));
+  end
+  rx_finish(20_000);
+endtask
+
 // A reassembly left open by an abandoned frame is discarded at the next
 // SMD-S, and the frame after it is delivered
 task automatic test_rx_model_abandoned_open();
@@ -977,6 +1055,136 @@ task automatic test_rx_model_abandoned_open();
   if (rx_ref.count_min[omp_rx_ref_pkg::CntAssemblyError] != 2)
     tb_fail("the model did not discard both open frames");
   rx_finish(40_000);
+endtask
+
+// Owed SMD-R mPackets are kept up to three and go out back to back at the
+// next gap, and one owed when PREEMPT_ENABLE is cleared is never sent
+task automatic test_rx_respond_owed();
+  localparam int unsigned LongLen = 1500;
+  // From the /T/ of an SMD-V to its request, with room to spare
+  localparam int unsigned RxVerifyCycles = 20;
+  logic [31:0] status;
+  rx_mpacket_t verify;
+  rx_mpacket_t verifies[$];
+  tb_frame frames[$];
+  tb_frame frame;
+  int unsigned started;
+  int unsigned clearing;
+  int unsigned cleared;
+  int unsigned responds;
+  int unsigned respond_start;
+  int first;
+  string order;
+
+  rx_setup(Speed10G);
+  tx_preemption(8'h0F, 1'b1, 1'b1, 0, 1);
+  tx_wait_preempt_active(1'b1, 10_000);
+  reg_read(RegMmStatus, status);
+  if (status[2:0] != 3'd5) tb_fail($sformatf("VERIFY_STATUS %0d, expected 5", status[2:0]));
+
+  // Four SMD-V while two long express frames go out
+  started = cycle;
+  repeat (2) begin
+    frames.push_back(make_frame(5, LongLen));
+    send_frame(frames[$]);
+  end
+  tx_wait_wire_word(KindExpress, 2, started, "first long frame");
+  for (int unsigned i = 0; i < 4; i++) begin
+    verifies.push_back(omp_rx_ref_pkg::verify_mpacket(SmdV, $sformatf("verify %0d", i)));
+    rx_send(verifies[i]);
+  end
+  rx_wait_source(2_000);
+  wait_all_sent(20_000);
+  wait_cycles(500);
+
+  // The first frame, three SMD-R, then the second frame
+  first = -1;
+  respond_start = 0;
+  responds = 0;
+  foreach (mpackets[i]) begin
+    if (mpackets[i].kind == KindExpress && mpackets[i].id == frames[0].id) first = i;
+    if (mpackets[i].kind == KindRespond) begin
+      if (responds == 0) respond_start = mpackets[i].start_cycle;
+      responds++;
+    end
+  end
+  if (responds != 3) tb_fail($sformatf("%0d SMD-R for four SMD-V while busy, expected 3", responds));
+  if (first < 0) begin
+    tb_fail("the first long frame is missing from the wire");
+  end else begin
+    order = "";
+    for (int i = first; i < mpackets.size() && i <= first + 4; i++)
+      order = {order, " ", mpackets[i].kind.name()};
+    $display(
+        "respond owed: frame %0d on the wire at cycles %0d to %0d, SMD-V taken at %0d to %0d, first SMD-R at %0d, wire order%s",
+        frames[0].id, mpackets[first].start_cycle, mpackets[first].end_cycle,
+        verifies[0].end_cycle + 1, verifies[3].end_cycle + 1, respond_start, order);
+    if (verifies[0].end_cycle <= mpackets[first].start_cycle)
+      tb_fail("the first SMD-V arrived before the long frame started");
+    if (responds != 0 && verifies[3].end_cycle + RxVerifyCycles >= respond_start)
+      tb_fail("the last SMD-V arrived too close to the first SMD-R");
+    if (order != " KindExpress KindRespond KindRespond KindRespond KindExpress" ||
+        mpackets[first+4].id != frames[1].id)
+      tb_fail({"from the first long frame on the wire shows", order});
+  end
+
+  // One SMD-V on an idle link
+  responds = respond_seen;
+  rx_send(omp_rx_ref_pkg::verify_mpacket(SmdV, "verify idle"));
+  rx_wait_source(2_000);
+  wait_cycles(1000);
+  if (respond_seen != responds + 1)
+    tb_fail($sformatf("%0d SMD-R for one SMD-V on an idle link", respond_seen - responds));
+
+  // PREEMPT_ENABLE cleared with an SMD-R owed
+  // The write goes RxVerifyCycles after the SMD-V ends, and the long frame
+  // must still be on the wire when it lands.
+  responds = respond_seen;
+  started = cycle;
+  frame = make_frame(5, LongLen);
+  send_frame(frame);
+  tx_wait_wire_word(KindExpress, 2, started, "long frame before the disable");
+  verify = omp_rx_ref_pkg::verify_mpacket(SmdV, "verify before the disable");
+  rx_send(verify);
+  rx_wait_source(2_000);
+  wait_cycles(RxVerifyCycles);
+  clearing = cycle;
+  tx_preemption(8'h0F, 1'b0, 1'b1, 0, 1);
+  cleared = cycle;
+  reg_read(RegMmStatus, status);
+  if (status[2:0] != 3'd5 || status[4])
+    tb_fail($sformatf("MM_STATUS 0x%08h after the disable, expected disabled and inactive", status));
+  if (verify.end_cycle + RxVerifyCycles > clearing)
+    tb_fail("the SMD-V was not taken before the disable");
+
+  // No SMD-R while disabled, and frames still go
+  send_frame(make_frame(5, 200));
+  wait_all_sent(5_000);
+  foreach (seen[i]) begin
+    if (seen[i].id != frame.id) continue;
+    $display(
+        "respond owed: SMD-V taken at %0d, PREEMPT_ENABLE clear by %0d (MM_STATUS 0x%08h), frame %0d on the wire at %0d to %0d",
+        verify.end_cycle + 1, cleared, status, frame.id, seen[i].start_cycle, seen[i].end_cycle);
+    if (seen[i].end_cycle <= cleared)
+      tb_fail($sformatf("the long frame ended at cycle %0d, before the disable at %0d",
+                        seen[i].end_cycle, cleared));
+  end
+  wait_cycles(10_000);
+  if (respond_seen != responds)
+    tb_fail($sformatf("%0d SMD-R sent with PREEMPT_ENABLE clear", respond_seen - responds));
+
+  // Enabled again, the cleared response stays gone
+  tx_preemption(8'h0F, 1'b1, 1'b1, 0, 1);
+  tx_wait_preempt_active(1'b1, 10_000);
+  wait_cycles(2000);
+  if (respond_seen != responds)
+    tb_fail($sformatf("%0d SMD-R sent after PREEMPT_ENABLE was set again", respond_seen - responds));
+  rx_send(omp_rx_ref_pkg::verify_mpacket(SmdV, "verify after the enable"));
+  rx_wait_source(2_000);
+  wait_cycles(1000);
+  if (respond_seen != responds + 1)
+    tb_fail($sformatf("%0d SMD-R for one SMD-V after the enable", respond_seen - responds));
+  rx_finish(20_000);
 endtask
 
 // The partner answers our SMD-V, a later SMD-R is ignored, and the
@@ -1020,6 +1228,91 @@ task automatic test_rx_model_late_respond();
   wait_cycles(2000);
   if (respond_seen != responds + 1)
     tb_fail($sformatf("%0d SMD-R sent for one SMD-V", respond_seen - responds));
+  rx_finish(20_000);
+endtask
+
+// The partner answers our first verify mPacket after its timer has run out,
+// while the second one waits behind a long express frame. Verification
+// succeeds and the owed verify mPacket is not sent.
+task automatic test_rx_verify_answer_owed();
+  localparam int unsigned MsCycles = 533_333;
+  localparam int unsigned LeadCycles = 64;
+  localparam int unsigned AnswerCycles = 40;
+  logic [31:0] status;
+  rx_mpacket_t respond;
+  wire_frame busy;
+  tb_frame probe;
+  int unsigned first_verify;
+  int unsigned second_verify;
+  int unsigned expiry;
+  int unsigned latency;
+  int unsigned sent;
+  int unsigned answered;
+  int unsigned waited;
+
+  watchdog_cycles = cycle + 1_000_000;
+  rx_setup(Speed10G);
+
+  // First verify mPacket, left unanswered
+  tx_preemption(8'h0F, 1'b1, 1'b0, 0, 1);
+  waited = 0;
+  while (verify_seen == 0 && waited < 20_000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (verify_seen == 0) begin
+    tb_fail("no verify mPacket sent");
+    return;
+  end
+  first_verify = mpackets[$].start_cycle;
+  expiry = first_verify + MsCycles;
+
+  // Fabric to wire time of a long frame on an idle link
+  probe = make_frame(7, 1500);
+  sent  = cycle;
+  send_frame(probe);
+  wait_all_sent(20_000);
+  latency = seen[$].start_cycle - sent;
+
+  // Long express frames, the first one starting just before the expiry.
+  // The second verify mPacket is owed from the expiry and waits for it.
+  if (cycle + latency + LeadCycles < expiry) wait_cycles(expiry - latency - LeadCycles - cycle);
+  repeat (3) send_frame(make_frame($urandom_range(7, 4), 1500));
+
+  // The answer while that mPacket is owed
+  if (cycle < expiry + AnswerCycles) wait_cycles(expiry + AnswerCycles - cycle);
+  respond = omp_rx_ref_pkg::verify_mpacket(SmdR, "late respond");
+  sent = cycle;
+  rx_send(respond);
+  do reg_read(RegMmStatus, status); while (status[2:0] == 3'd2 && cycle - sent < 2000);
+  answered = cycle;
+  if (status[2:0] != 3'd3 || !status[4])
+    tb_fail($sformatf("MM_STATUS 0x%08h after the late SMD-R, expected succeeded and active",
+                      status));
+  wait_all_sent(20_000);
+
+  // Order on the wire, with no second verify mPacket
+  second_verify = 0;
+  foreach (mpackets[i])
+  if (mpackets[i].kind == KindVerify && mpackets[i].start_cycle > first_verify) begin
+    second_verify = mpackets[i].start_cycle;
+    break;
+  end
+  busy = null;
+  foreach (seen[i]) if (seen[i].start_cycle < expiry && seen[i].end_cycle > expiry) busy = seen[i];
+  if (busy == null) tb_fail("no frame on the wire when the verify timer ran out");
+  else if (busy.end_cycle <= answered) tb_fail("the express frame ended before the SMD-R was taken");
+  if (respond.start_cycle <= expiry)
+    tb_fail($sformatf("SMD-R started %0d cycles before the verify timer ran out",
+                      expiry - respond.start_cycle));
+  if (second_verify != 0)
+    tb_fail($sformatf("a second verify mPacket at cycle %0d after the SMD-R was taken at %0d",
+                      second_verify, answered));
+  $display(
+      "answer owed: verify at %0d, expiry %0d, fabric to wire %0d, frame %0d to %0d, SMD-R sent at %0d, %0d to %0d, succeeded by %0d, second verify %0d",
+      first_verify, expiry, latency, busy == null ? 0 : busy.start_cycle,
+      busy == null ? 0 : busy.end_cycle, sent, respond.start_cycle, respond.end_cycle, answered,
+      second_verify);
   rx_finish(20_000);
 endtask
 
@@ -1271,8 +1564,11 @@ task automatic run_rx_test(input string name, output bit found);
   else if (name.substr(0, 7) == "rx_reset") test_rx_reset();
   else if (name.substr(0, 10) == "rx_loopback") test_rx_loopback();
   else if (name == "rx_verify_no_response") test_rx_verify_no_response();
+  else if (name == "rx_verify_disable") test_rx_verify_disable();
   else if (name.substr(0, 22) == "rx_model_abandoned_open") test_rx_model_abandoned_open();
+  else if (name == "rx_respond_owed") test_rx_respond_owed();
   else if (name == "rx_model_late_respond") test_rx_model_late_respond();
+  else if (name == "rx_verify_answer_owed") test_rx_verify_answer_owed();
   else if (name.substr(0, 8) == "rx_random") test_rx_random();
   else if (name.substr(0, 13) == "rx_start_fault") test_rx_start_fault();
   else found = 1'b0;

@@ -950,6 +950,69 @@ task automatic test_tx_verify_fail();
     tb_fail($sformatf("VERIFY_STATUS %0d after disable, expected 1", status[2:0]));
 endtask
 
+// VERIFY_TIME lowered from 3 to 1 ms halfway through the second millisecond
+// of the first wait: that wait ends at 2 ms and the next one takes 1 ms
+task automatic test_tx_verify_time_write();
+  logic [31:0] status;
+  int unsigned verify_cycles[$];
+  int unsigned ms_cycles;
+  int unsigned waited;
+  int unsigned expected[2];
+
+  ms_cycles = 533_333;
+  watchdog_cycles = cycle + 4_000_000;
+  tx_preemption(8'h0F, 1'b1, 1'b0, 0, 3);
+  waited = 0;
+  while (verify_seen == 0 && waited < 20_000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (verify_seen == 0) begin
+    tb_fail("no verify mPacket sent");
+    return;
+  end
+  verify_cycles.push_back(mpackets[$].start_cycle);
+
+  // Same enables, new time
+  wait_cycles(verify_cycles[0] + 3 * ms_cycles / 2 - cycle);
+  tx_preemption(8'h0F, 1'b1, 1'b0, 0, 1);
+  reg_read(RegMmStatus, status);
+  if (status[2:0] != 3'd2)
+    tb_fail($sformatf("VERIFY_STATUS %0d after the VERIFY_TIME write, expected 2", status[2:0]));
+
+  // Two more verify mPackets, 2 ms and 1 ms apart
+  waited = 0;
+  while (verify_seen < 3 && waited < 3 * ms_cycles) begin
+    @(posedge clk);
+    waited++;
+  end
+  foreach (mpackets[i]) begin
+    if (mpackets[i].kind == KindVerify && mpackets[i].start_cycle > verify_cycles[0])
+      verify_cycles.push_back(mpackets[i].start_cycle);
+  end
+  $display("verify time write: verify mPackets at cycles %0d %0d %0d", verify_cycles[0],
+           verify_cycles.size() > 1 ? verify_cycles[1] : 0,
+           verify_cycles.size() > 2 ? verify_cycles[2] : 0);
+  if (verify_cycles.size() != 3) begin
+    tb_fail($sformatf("%0d verify mPackets, expected 3", verify_cycles.size()));
+  end else begin
+    expected = '{2 * ms_cycles, ms_cycles};
+    for (int i = 0; i < 2; i++) begin
+      int unsigned spacing;
+      spacing = verify_cycles[i+1] - verify_cycles[i];
+      if (spacing < expected[i] - expected[i] / 100 || spacing > expected[i] + expected[i] / 100)
+        tb_fail($sformatf("verify mPackets %0d and %0d are %0d cycles apart, expected %0d", i + 1,
+                          i + 2, spacing, expected[i]));
+    end
+  end
+
+  tx_preemption(8'h0F, 1'b0, 1'b0, 0, 1);
+  wait_cycles(20);
+  reg_read(RegMmStatus, status);
+  if (status[2:0] != 3'd1)
+    tb_fail($sformatf("VERIFY_STATUS %0d after disable, expected 1", status[2:0]));
+endtask
+
 function automatic void check_reset_outputs();
   if (fab_rsp.ready || fab_rsp.room != 0) tb_fail("fabric ready or room high in reset");
   if (fab_rx_req.valid) tb_fail("receive fabric valid high in reset");
@@ -1834,6 +1897,7 @@ task automatic run_tx_test(input string name, output bit found);
   else if (name == "tx_hold") test_tx_hold();
   else if (name.substr(0, 9) == "tx_abandon") test_tx_abandon();
   else if (name.substr(0, 13) == "tx_verify_fail") test_tx_verify_fail();
+  else if (name == "tx_verify_time_write") test_tx_verify_time_write();
   else if (name.substr(0, 7) == "tx_reset") test_tx_reset();
   else if (name == "tx_regs") test_tx_regs();
   else if (name.substr(0, 12) == "tx_throughput") test_tx_throughput();
