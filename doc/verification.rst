@@ -601,9 +601,8 @@ Mutants
 ``dv/mutants/mutants.tsv`` holds the deliberate one-line faults drawn by
 ``draw_mutants.py``, half in control logic, with the test that must catch
 each. ``make mutants-ci`` applies each to a copy of the RTL and runs that test.
-M65 is not a drawn fault. It makes the verify timer count its milliseconds down,
-which shows only at a ``VERIFY_TIME`` other than 1 or 3 ms, so the top-level
-test ``tx_verify_fail_2ms`` must catch it at the port's pins.
+M65 to M75 are not drawn. They are one-line faults of the verify and respond
+process, each with the test of Verify and respond that catches it.
 A survivor needs a new test, a waiver with its reason in ``waivers.tsv``, or
 an equivalence proof (``make mutants-equiv``, from the reset state). A
 decided proof writes a row in ``proofs.tsv`` with hashes of its job, the
@@ -699,6 +698,31 @@ left at its start on the new time base, from the reference model, with
 equal the words the monitor logged for that class. The bound gate property
 stays on through these tests and leaves frames near a step to them, as
 described under Proofs.
+
+Verify and respond
+------------------
+
+The verify and respond process of the MAC merge has top-level tests of its
+own. ``tx_verify_fail`` and ``tx_verify_fail_2ms`` let verification fail at a
+``VERIFY_TIME`` of 1 and 2 ms, and check the spacing of the verify mPackets
+and the time of the failed status to within 1% of ``VERIFY_TIME``. The 2 ms
+run is needed because a millisecond count that runs down instead of up gives
+the right time at 1 ms. ``rx_verify_disable`` reads the disabled status,
+expects no verify mPacket but an answer to the partner's SMD-V while
+``VERIFY_DISABLE`` is set, and expects each clear of ``VERIFY_DISABLE`` to
+start verification anew. ``rx_respond_owed`` receives four SMD-V while a long
+frame is on the wire and expects three SMD-R after it, then clears
+``PREEMPT_ENABLE`` with an SMD-R owed and expects none to go out, then or
+after the next enable. ``rx_verify_answer_owed`` answers the first verify
+mPacket after its timer has run out, while the second waits behind a long
+frame, and expects success with no second verify mPacket.
+``tx_verify_time_write`` lowers ``VERIFY_TIME`` from 3 to 1 ms during the
+second millisecond of a wait and expects the next verify mPackets 2 and 1 ms
+apart. The unit testbench of the MAC merge transmit bounds the verify spacing
+to within four cycles and the failed status to within one, so it also catches
+a millisecond one clock long. No test looks for a verify mPacket that starts
+in the cycle after a write that ends verification (see the README's known
+issues).
 
 Queues and receive start words
 ------------------------------

@@ -382,6 +382,11 @@ gives every test's figure.
   the next steps are shorter chain tests and cheaper Verilator builds of the
   core's testbench.
 - No test drives a counter to its stop at 0xFFFFFFFF.
+- No test looks for a verify mPacket that starts in the cycle after the
+  write that clears `PREEMPT_ENABLE` or sets `VERIFY_DISABLE` takes effect.
+  A one-line fault that lets the request stand for that one cycle passes
+  every test, and showing it needs a frame end swept across the write's
+  cycle.
 - `ts_reset_core_sync` fails under Verilator alone and is listed in
   `dv/coverage/known_verilator.tsv`. The test expects every counter of the
   reset core at 0 after `rst_n`, but the grandmaster keeps sending
