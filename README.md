@@ -130,7 +130,7 @@ names the target that measured it.
 | Reset from an unknown state | every control output known from the first cycle after reset | every listed control output known in each of the 2,000 cycles after reset, 37,113 of 78,838 flops still unknown then, 455 of them among the 39,785 flops with a reset (`make reset-x`) |
 | Proofs | the four properties proved, or bounded past their covers | recovery unbounded (k-induction), reassembly, gate and express wait bounded at depths 33, 33 and 38, past their covers' steps 32, 32 and 37; four planted bugs each caught (`make formal`) |
 | Coverage | 90% of lines and branches, every cover point hit | 98.6% of lines (5,368 of 5,442) and 97.5% of branches (2,135 of 2,190) of the port's files in `rtl/`, with 143 points whose statement is a `return` left out because Verilator counts none of them, and 135 of 135 cover point bins hit, over every top-level test and unit seed of the port under Verilator (`make coverage` in `.ci/run`) |
-| CI | within about 180 core-minutes | not met. A `.ci/run` on a fresh clone took 29.8 minutes on 8 cores and 202 core-minutes of user and system time, most of it the Verilator runs of `make coverage` (1,590 s of that run's wall time), with the port's equivalence check running beside it for its first three minutes. On a machine with 2 cores that is about 1.7 hours, within the 120-minute limit with little room. The run before the last changes took 304 core-minutes on the same machine, and what makes that difference has not been looked into. Release 1.0 took 139 |
+| CI | within about 180 core-minutes | not met. A `.ci/run` on a fresh clone took 52.3 minutes on 8 cores and 373 core-minutes of user and system time, most of it the Verilator runs of `make coverage` (2,883 s of that run's wall time). Its formal step took 11.7 minutes beside the other steps, with each proof's limit counted in CPU seconds. Earlier runs of `.ci/run` took 202 and 304 core-minutes, and the same work has been seen to take up to twice as long on a slower machine. On a machine with 2 cores 373 core-minutes is about 3.1 hours, past the 120-minute limit |
 
 ## Known issues
 
@@ -375,12 +375,12 @@ gives every test's figure.
   stay unknown: each transmit tap's copy of the Pdelay_Resp sequenceId,
   which it copies from the responder's unreset field and reads only while
   the slot's valid bit is set (`make reset-x-tsync`).
-- CI is over its budget of about 180 core-minutes, at 202 measured in the
-  last `.ci/run` on 8 cores and 304 in the one before, most of it the core's
-  suite under Verilator. On a machine with 2 cores the higher figure would
-  pass the 120-minute limit. Three loaded chains have been moved out of CI;
-  the next steps are shorter chain tests and cheaper Verilator builds of the
-  core's testbench.
+- CI is over its budget of about 180 core-minutes, at 373 measured in the
+  last `.ci/run` on 8 cores (202 and 304 in earlier runs), most of it the
+  suites under Verilator. On a machine with 2 cores that would pass the
+  120-minute limit. Three loaded chains have been moved out of CI; the next
+  steps are shorter chain tests and cheaper Verilator builds of the core's
+  testbench.
 - No test drives a counter to its stop at 0xFFFFFFFF.
 - No test looks for a verify mPacket that starts in the cycle after the
   write that clears `PREEMPT_ENABLE` or sets `VERIFY_DISABLE` takes effect.
