@@ -994,11 +994,7 @@ task automatic test_rx_verify_disable();
     if (status[2:0] != 3'd2 || status[4])
       tb_fail($sformatf(
               "MM_STATUS 0x%08h after clear %0d, expected verifying and inactive", status, round));
-    waited = 0;
-    while (verify_seen < round && waited < 20_000) begin
-      @(posedge clk);
-      waited++;
-    end
+    tx_wait_verify_seen(round, 20_000);
     if (verify_seen != round)
       tb_fail($sformatf(
               "%0d verify mPackets after clear %0d, expected %0d", verify_seen, round, round));
@@ -1192,15 +1188,10 @@ endtask
 task automatic test_rx_model_late_respond();
   logic [31:0] status;
   int unsigned responds;
-  int unsigned waited;
 
   rx_setup(Speed10G);
   tx_preemption(8'h0F, 1'b1, 1'b0, 0, 1);
-  waited = 0;
-  while (verify_seen == 0 && waited < 20_000) begin
-    @(posedge clk);
-    waited++;
-  end
+  tx_wait_verify_seen(1, 20_000);
   if (verify_seen == 0) tb_fail("no verify mPacket sent");
   rx_send(omp_rx_ref_pkg::verify_mpacket(SmdR, "respond"));
   rx_wait_source(10_000);
@@ -1248,18 +1239,13 @@ task automatic test_rx_verify_answer_owed();
   int unsigned latency;
   int unsigned sent;
   int unsigned answered;
-  int unsigned waited;
 
   watchdog_cycles = cycle + 1_000_000;
   rx_setup(Speed10G);
 
   // First verify mPacket, left unanswered
   tx_preemption(8'h0F, 1'b1, 1'b0, 0, 1);
-  waited = 0;
-  while (verify_seen == 0 && waited < 20_000) begin
-    @(posedge clk);
-    waited++;
-  end
+  tx_wait_verify_seen(1, 20_000);
   if (verify_seen == 0) begin
     tb_fail("no verify mPacket sent");
     return;

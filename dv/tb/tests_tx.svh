@@ -87,6 +87,16 @@ task automatic tx_wait_preempt_active(input bit active, input int unsigned timeo
   end
 endtask
 
+// Wait until the wire has shown count verify mPackets, or timeout_cycles
+task automatic tx_wait_verify_seen(input int unsigned count, input int unsigned timeout_cycles);
+  int unsigned waited;
+  waited = 0;
+  while (verify_seen < count && waited < timeout_cycles) begin
+    @(posedge clk);
+    waited++;
+  end
+endtask
+
 // Wait until a class holds few enough buffer lines and frames to take one
 // more. need is the length the queue judges room on (Q_MAX_SDU when the
 // length is not given).
@@ -956,17 +966,12 @@ task automatic test_tx_verify_time_write();
   logic [31:0] status;
   int unsigned verify_cycles[$];
   int unsigned ms_cycles;
-  int unsigned waited;
   int unsigned expected[2];
 
   ms_cycles = 533_333;
   watchdog_cycles = cycle + 4_000_000;
   tx_preemption(8'h0F, 1'b1, 1'b0, 0, 3);
-  waited = 0;
-  while (verify_seen == 0 && waited < 20_000) begin
-    @(posedge clk);
-    waited++;
-  end
+  tx_wait_verify_seen(1, 20_000);
   if (verify_seen == 0) begin
     tb_fail("no verify mPacket sent");
     return;
@@ -981,11 +986,7 @@ task automatic test_tx_verify_time_write();
     tb_fail($sformatf("VERIFY_STATUS %0d after the VERIFY_TIME write, expected 2", status[2:0]));
 
   // Two more verify mPackets, 2 ms and 1 ms apart
-  waited = 0;
-  while (verify_seen < 3 && waited < 3 * ms_cycles) begin
-    @(posedge clk);
-    waited++;
-  end
+  tx_wait_verify_seen(3, 3 * ms_cycles);
   foreach (mpackets[i]) begin
     if (mpackets[i].kind == KindVerify && mpackets[i].start_cycle > verify_cycles[0])
       verify_cycles.push_back(mpackets[i].start_cycle);
