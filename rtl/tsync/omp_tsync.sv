@@ -39,31 +39,25 @@ module omp_tsync
   localparam int unsigned NumReq = num_requesters(CFG.num_ports);
   localparam int unsigned TickWidth = $clog2(CFG.tick_cycles);
 
-  // Resets. Each reset alone is taken in on the clock, when it falls as well
-  // as when it rises. Cleared between edges, a strobe to the clock unit's
-  // request registers, or ptp_time_o and the clocks that the ports, taps and
-  // servo sample, could change inside the capture window of the registers
-  // that take them. Both resets low together clear the core and the clock
-  // unit at once, as at power-up.
-  logic rst_core_n;
-  logic rst_time_n;
-  logic rst_both_n;
+  // Resets. Each reset is taken in on the clock, when it falls as well as
+  // when it rises, whatever the other reset is doing. Cleared between edges,
+  // a strobe to the clock unit's request registers, or ptp_time_o and the
+  // clocks that the ports, taps and servo sample, could change inside the
+  // capture window of the registers that take them. The synchronizers
+  // therefore have no clear of their own, so at power-up the core and the
+  // clock unit enter reset at the second edge with both resets low.
+  logic [1:0] rst_core_q;
+  logic [1:0] rst_time_q;
+  logic       rst_core_n;
+  logic       rst_time_n;
 
-  assign rst_both_n = rst_n || time_rst_n;
+  always_ff @(posedge clk) begin
+    rst_core_q <= {rst_core_q[0], rst_n};
+    rst_time_q <= {rst_time_q[0], time_rst_n};
+  end
 
-  omp_sync u_rst_sync_core (
-      .clk_i (clk),
-      .rst_ni(rst_both_n),
-      .d_i   (rst_n),
-      .q_o   (rst_core_n)
-  );
-
-  omp_sync u_rst_sync_time (
-      .clk_i (clk),
-      .rst_ni(rst_both_n),
-      .d_i   (time_rst_n),
-      .q_o   (rst_time_n)
-  );
+  assign rst_core_n = rst_core_q[1];
+  assign rst_time_n = rst_time_q[1];
 
   // Interval tick, 2^-16 s of the nominal clock
   logic [TickWidth-1:0] tick_count_q;

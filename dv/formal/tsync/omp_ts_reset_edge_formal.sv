@@ -122,11 +122,9 @@ module omp_ts_reset_edge_formal
   logic         clk_q;
   logic         rst_n_q;
   logic         time_rst_n_q;
-  logic         both_low_seen_q;
   logic         started_q = 1'b0;
   logic         rose;
   logic         time_unit_running;
-  logic         either_released;
 
   assign requests = '{
           inc_load: u_dut.u_clock.inc_load_i,
@@ -159,24 +157,21 @@ module omp_ts_reset_edge_formal
   end
 
   assign rose = clk && !clk_q;
-  assign time_unit_running = u_dut.rst_time_n;
-  assign either_released = rst_n || time_rst_n;
 
-  // Both resets low at any step since the last sample. The resets may pulse
-  // between two samples, so this flag is set at once.
-  always_ff @(posedge step_clk or negedge either_released) begin
-    if (!either_released) begin
-      both_low_seen_q <= 1'b1;
-    end else begin
-      both_low_seen_q <= 1'b0;
+  // Start as after the second edge of the power-up reset
+  always_comb begin
+    if (!started_q) begin
+      assume (u_dut.rst_core_q == '0 && u_dut.rst_time_q == '0);
     end
   end
+  assign time_unit_running = u_dut.rst_time_n;
 
   // Nothing the clock unit takes in or holds moves between two edges, and
-  // neither does what the servo and the host see of its reset. Only both
-  // resets low together may clear it at once.
+  // neither does what the servo and the host see of its reset, whatever the
+  // two resets do: one falling while the other is low waits for the clock
+  // as well.
   always_comb begin
-    if (started_q && !rose && !both_low_seen_q) begin
+    if (started_q && !rose) begin
       requests_on_edge_a : assert (requests == requests_q);
       registers_on_edge_a : assert (registers == registers_q);
       clock_on_edge_a : assert (clock_state == clock_state_q);
@@ -217,7 +212,19 @@ module omp_ts_reset_edge_formal
     end
   end
 
+  // Reachability: each reset falls half way through a cycle while the other
+  // is already low and its part is in reset
+  logic time_falls_in_core_reset;
+  logic core_falls_in_time_reset;
+
+  assign time_falls_in_core_reset = started_q && !rose && time_rst_n_q && !time_rst_n && !rst_n
+      && !u_dut.rst_core_n && time_unit_running && ptp_time_q != '0;
+  assign core_falls_in_time_reset = started_q && !rose && rst_n_q && !rst_n && !time_rst_n
+      && !time_unit_running && u_dut.rst_core_n;
+
   always_comb begin
+    cover_time_falls_in_core_reset_c : cover (time_falls_in_core_reset);
+    cover_core_falls_in_time_reset_c : cover (core_falls_in_time_reset);
     cover_inc_load_cut_c : cover (falling_between && requests.inc_load.valid);
     cover_step_cut_c : cover (falling_between && requests.step.valid);
     cover_core_in_reset_c : cover (cut_q && !u_dut.rst_core_n && time_unit_running);

@@ -31,6 +31,13 @@ module omp_ts_reset_formal
   assign rst_n      = !init_q && !rst_i;
   assign time_rst_n = !init_q && !time_rst_i;
 
+  // Start as after the second edge of the power-up reset
+  always_comb begin
+    if (init_q) begin
+      assume (u_dut.rst_core_q == '0 && u_dut.rst_time_q == '0);
+    end
+  end
+
   // Host
   omp_apb_req_t apb_req;
   omp_apb_rsp_t apb_rsp;

@@ -3,20 +3,21 @@
 # and arithmetic answers, and a host that writes CTRL, LOCAL_INC_FRAC,
 # LOCAL_INC_NS, TRIM, SET_NS and TIME_CMD at will. Each solver step is half a
 # core cycle, the harness toggles the clock, and both resets may change at
-# any step. Unless both resets are low, the clock unit's requests
-# (inc_load, rate_load, step), its request registers, both clocks, its step
-# count, ptp_time_o, the servo's inc_after_clock_reset_q and the APB response
-# change only at a rising edge (omp_ts_reset_edge_formal), and the reset
-# checker of reset.sby holds too. bmc is bounded at depth 32 steps, 16 core
-# cycles. cover reaches a fall of rst_n between edges while a host step or a
-# local increment is on its way to the clock unit at step 27, and the core in
-# reset after such a fall at step 29. It reaches a fall of time_rst_n alone
-# between edges with ptp_time_o running at step 27, and the clock unit in
-# reset after it at step 29, so the bmc runs through them. A rate load cut by
-# rst_n needs a servo answer to a host write and is not reached within the
-# depth. Its strobe sits on the same core reset as the other two. A real
-# capture can go metastable, which is not modelled. A clear between edges
-# counts as the failure.
+# any step. Whatever the resets do, also when one falls while the other is
+# low, the clock unit's requests (inc_load, rate_load, step), its request
+# registers, both clocks, its step count, ptp_time_o, the servo's
+# inc_after_clock_reset_q and the APB response change only at a rising edge
+# (omp_ts_reset_edge_formal), and the reset checker of reset.sby holds too.
+# bmc is bounded at depth 32 steps, 16 core cycles. cover reaches a fall of
+# rst_n between edges while a host step or a local increment is on its way
+# to the clock unit, and the core in reset after such a fall; a fall of
+# time_rst_n alone between edges with ptp_time_o running, and the clock unit
+# in reset after it; and a fall of each reset between edges while the other
+# is low and its part is in reset. The steps of each cover are in the run's
+# log. A rate load cut by rst_n needs a servo answer to a host write and is
+# not reached within the depth. Its strobe sits on the same core reset as the
+# other two. A real capture can go metastable, which is not modelled. A
+# clear between edges counts as the failure.
 
 [tasks]
 bmc
