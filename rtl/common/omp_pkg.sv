@@ -60,6 +60,7 @@ package omp_pkg;
   localparam int unsigned MinIntervalNs = 32;
   localparam int unsigned ConfigChangeMarginNs = 20_000;
   localparam int unsigned MaxEgressLatencyNs = 2047;
+  localparam int unsigned StepThresholdResetNs = 1000;
 
   // Cycles from a start decision registered in selection to the earliest
   // start word on xgmii_tx_o. The gate view handed to selection leads the

@@ -10,7 +10,7 @@
 // a queued cycle start. Any time sample that is not 1 or 2 ns past the one
 // before starts a catch-up, in which an event already due on the wire takes
 // the queue's short path and every open time reads 0 until the open side has
-// seen the new time.
+// seen the new time and the wire has caught up with the view.
 module omp_gcl_sched
   import omp_pkg::*;
 #(
@@ -68,21 +68,25 @@ module omp_gcl_sched
 
   // Cycles from a PTP sample at the engine's input to open_o: the input
   // register, three in the limit adder, then the compare and the apply
-  // register. The lookahead is that depth plus the wire delay, rounded down so
-  // that no change reaches the wire early.
+  // register. The lookahead covers that depth alone, rounded down, so the
+  // view changes in the first cycle whose own sample has reached the event
+  // or one cycle later. The wire then waits for a sample of its own, which
+  // no time step can make early.
   localparam int unsigned InputStages = 1;
   localparam int unsigned AdderStages = 3;
   localparam int unsigned ApplyDepth = InputStages + AdderStages + 2;
   localparam int unsigned PsPerNs = 1000;
-  localparam int unsigned LookaheadNs =
-      ((ApplyDepth + TxDecisionToWire) * CFG.clock_period_ps) / PsPerNs;
+  localparam int unsigned LookaheadNs = (ApplyDepth * CFG.clock_period_ps) / PsPerNs;
 
   // Open times leave the open side nine cycles after their PTP sample. The
   // view time is rounded up over that age, the wire delay and one ns of PTP
-  // truncation, so the open time understates by at most 1.3 ns.
+  // truncation, less the two cycles by which the wire closes after the first
+  // sample that reaches a close, so the open time understates by at most
+  // 1.3 ns.
+  localparam int unsigned WireLagCycles = 2;
   localparam int unsigned OpenDepth = InputStages + AdderStages + 5;
-  localparam int unsigned ViewAheadNs =
-      (PsPerNs + (OpenDepth + TxDecisionToWire) * CFG.clock_period_ps + PsPerNs - 1) / PsPerNs;
+  localparam int unsigned ViewAheadNs = (PsPerNs + (OpenDepth + TxDecisionToWire - WireLagCycles) *
+      CFG.clock_period_ps + PsPerNs - 1) / PsPerNs;
   localparam int unsigned ViewOffsetNs = ViewAheadNs - LookaheadNs;
 
   // Shortest run kept: preamble, minimum frame, FCS and gap
@@ -446,8 +450,7 @@ module omp_gcl_sched
       .SecWidth   (SecWidth),
       .NsWidth    (NsWidth),
       .RunIdxWidth(RunIdxWidth),
-      .LookaheadNs(LookaheadNs),
-      .InputStages(InputStages)
+      .LookaheadNs(LookaheadNs)
   ) u_queue (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),

@@ -1,12 +1,12 @@
 // Event queue and apply stage of the gate list scheduler
 //
-// Events wait in a register file and the next eight are prefetched into
-// flops with their wire times. The head is applied when PTP time plus egress
+// Events wait in a register file and the next 33 are prefetched into flops
+// with their wire times. The head is applied when PTP time plus egress
 // latency plus the lookahead reaches it, and its state goes through the view
-// and lead stages to the wire, where after a time step it waits for its wire
-// time. During a catch-up the last prefetched entry that is already due goes
-// to the view and the wire at once, and the ones before it are applied
-// without being shown.
+// and lead stages to the wire, which takes a state only once a PTP sample
+// has reached its wire time. During a catch-up the last prefetched entry that
+// is already due goes to the view and the wire at once, and the ones before
+// it are applied without being shown.
 module omp_gcl_sched_queue
   import omp_pkg::*;
 #(
@@ -14,8 +14,7 @@ module omp_gcl_sched_queue
     parameter int unsigned SecWidth = 8,
     parameter int unsigned NsWidth = 30,
     parameter int unsigned RunIdxWidth = 11,
-    parameter int unsigned LookaheadNs = 13,
-    parameter int unsigned InputStages = 1,
+    parameter int unsigned LookaheadNs = 11,
     localparam int unsigned CountWidth = $clog2(CFG.event_queue_depth + 1),
     localparam int unsigned PosWidth = $clog2(CFG.event_queue_depth) + 1
 ) (
@@ -60,15 +59,13 @@ module omp_gcl_sched_queue
 
   localparam int unsigned Depth = CFG.event_queue_depth;
   localparam int unsigned AddrWidth = $clog2(Depth);
-  localparam int unsigned NumSlots = 8;
+  // The prefetch holds every entry that a step below the reset value of
+  // STEP_THRESHOLD can pass, and the one after it, so such a step shows the
+  // state in force in the second cycle after it
+  localparam int unsigned NumSlots = (StepThresholdResetNs + 2) / MinIntervalNs + 2;
   localparam int unsigned SlotCountWidth = $clog2(NumSlots + 1);
   localparam int unsigned LeadDepth = 3;
   localparam int unsigned LeadCountWidth = $clog2(LeadDepth + 1);
-
-  // A state that leaves for the wire in a cycle shows on tx_gate_state_o the
-  // cycle after, when the port's time is InputStages + 1 cycles on from ours.
-  // We take the whole ns those cycles always cover as the margin.
-  localparam int unsigned MarginNs = ((InputStages + 1) * CFG.clock_period_ps) / 1000;
 
   // Wait after a restart for the successor of the entry in force
   localparam int unsigned RestartWaitCycles = 8;
@@ -122,31 +119,33 @@ module omp_gcl_sched_queue
   assign limit_sec_o   = limit.sec[SecWidth-1:0];
   assign limit_ns_o    = limit.ns[NsWidth-1:0];
 
-  // Wire time of an event less the margin, worked out as it enters a slot
+  // Wire time of an event, worked out as it enters a slot. A state that
+  // leaves for the wire on a sample at or past its wire time shows on
+  // tx_gate_state_o two cycles after the port took that sample, the latest a
+  // change may come, and never before its time however the time steps.
   typedef struct packed {
     logic [SecWidth-1:0] sec;
     logic [NsWidth-1:0]  ns;
   } stamp_t;
 
-  logic [11:0] offset_q;
-  logic [NsWidth:0] billion_less_offset_q;
+  logic [10:0] latency_q;
+  logic [NsWidth:0] billion_less_latency_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      offset_q <= 12'(MarginNs);
-      billion_less_offset_q <= (NsWidth + 1)'(NsPerSecond - MarginNs);
+      latency_q <= '0;
+      billion_less_latency_q <= (NsWidth + 1)'(NsPerSecond);
     end else begin
-      offset_q <= 12'(egress_latency_i) + 12'(MarginNs);
-      billion_less_offset_q <= (NsWidth + 1)'(NsPerSecond) - (NsWidth + 1)'(egress_latency_i) -
-          (NsWidth + 1)'(MarginNs);
+      latency_q <= egress_latency_i;
+      billion_less_latency_q <= (NsWidth + 1)'(NsPerSecond) - (NsWidth + 1)'(egress_latency_i);
     end
   end
 
   function automatic stamp_t wire_time(logic [SecWidth-1:0] sec, logic [NsWidth-1:0] ns);
     logic [NsWidth:0] early;
-    early = {1'b0, ns} - (NsWidth + 1)'(offset_q);
+    early = {1'b0, ns} - (NsWidth + 1)'(latency_q);
     if (early[NsWidth]) begin
-      return '{sec: sec - 1'b1, ns: NsWidth'({1'b0, ns} + billion_less_offset_q)};
+      return '{sec: sec - 1'b1, ns: NsWidth'({1'b0, ns} + billion_less_latency_q)};
     end
     return '{sec: sec, ns: early[NsWidth-1:0]};
   endfunction
@@ -598,21 +597,20 @@ module omp_gcl_sched_queue
   assign view_list_d_o = gate_enable_i && show_list;
   assign view = '{shown: open_o, gates: view_gates_q, hold: view_hold_q, at: view_at_q};
 
-  // Lead stage and wire. In even time the head of the lead stage leaves
-  // every cycle. During a catch-up it leaves once it is ripe, and the latest
-  // state that is ripe goes to the wire at once, passing over earlier ones.
-  // A state that left on the time before a backward step is taken back into
-  // the lead stage the cycle after, because we see the step a cycle late.
+  // Lead stage and wire. The head of the lead stage leaves once it is ripe,
+  // and the latest state that is ripe goes to the wire at once, passing over
+  // earlier ones. In even time the view is ripe a cycle after it changes or
+  // in the same cycle, so it reaches the wire through the lead stage or
+  // straight from the view.
   stage_t                       lead_q[LeadDepth];
   stage_t                       lead_d[LeadDepth];
   logic   [LeadCountWidth-1:0]  lead_count_d;
   stage_t                       lead_last;
-  stage_t                       wire_prev_q;
   logic                         wire_took_q;
   logic                         lead_leave;
+  logic                         lead_held;
   logic                         view_late;
   logic                         last_late;
-  logic                         take_back;
   logic                         view_move;
   stage_t                       direct_stage;
 
@@ -626,11 +624,10 @@ module omp_gcl_sched_queue
     end
   end
 
-  assign view_late = catch_up_i && view_pending_q && ripe(view_at_q, ptp_time_i);
-  assign last_late = catch_up_i && lead_count_q > 1 && ripe(lead_last.at, ptp_time_i);
-  assign lead_leave = lead_count_q != '0 && (!catch_up_i || ripe(lead_q[0].at, ptp_time_i));
-  assign take_back = wire_took_q && catch_up_i && !ripe(wire_q.at, ptp_time_i) &&
-      lead_count_q < LeadCountWidth'(LeadDepth) && !direct && !view_late && !last_late;
+  assign view_late = view_pending_q && ripe(view_at_q, ptp_time_i);
+  assign last_late = lead_count_q > 1 && ripe(lead_last.at, ptp_time_i);
+  assign lead_leave = lead_count_q != '0 && ripe(lead_q[0].at, ptp_time_i);
+  assign lead_held = lead_count_q != '0 && !lead_leave;
 
   always_comb begin
     logic [LeadCountWidth-1:0] count;
@@ -640,12 +637,6 @@ module omp_gcl_sched_queue
     count = lead_count_q;
     if (direct || view_late || last_late) begin
       count = '0;
-    end else if (take_back) begin
-      for (int unsigned j = 1; j < LeadDepth; j++) begin
-        lead_d[j] = lead_q[j-1];
-      end
-      lead_d[0] = wire_q;
-      count = lead_count_q + 1'b1;
     end else if (lead_leave) begin
       for (int unsigned j = 0; j + 1 < LeadDepth; j++) begin
         lead_d[j] = lead_q[j+1];
@@ -680,7 +671,6 @@ module omp_gcl_sched_queue
       hold_o         <= 1'b0;
       wire_took_q    <= 1'b0;
       wire_q         <= '{shown: '1, gates: '1, hold: 1'b0, at: '0};
-      wire_prev_q    <= '{shown: '1, gates: '1, hold: 1'b0, at: '0};
       for (int unsigned j = 0; j < LeadDepth; j++) begin
         lead_q[j] <= '{shown: '1, gates: '1, hold: 1'b0, at: '0};
       end
@@ -705,21 +695,15 @@ module omp_gcl_sched_queue
         wire_took_q <= 1'b0;
         if (direct) begin
           wire_q      <= direct_stage;
-          wire_prev_q <= wire_q;
           wire_took_q <= 1'b1;
         end else if (view_late) begin
           wire_q      <= view;
-          wire_prev_q <= wire_q;
           wire_took_q <= 1'b1;
         end else if (last_late) begin
           wire_q      <= lead_last;
-          wire_prev_q <= wire_q;
           wire_took_q <= 1'b1;
-        end else if (take_back) begin
-          wire_q <= wire_prev_q;
         end else if (lead_leave) begin
           wire_q      <= lead_q[0];
-          wire_prev_q <= wire_q;
           wire_took_q <= 1'b1;
         end else if (lead_count_q == '0) begin
           wire_q <= lead_q[0];
@@ -741,8 +725,7 @@ module omp_gcl_sched_queue
 
   // Anything out of the even-time flow keeps the catch-up going, so that the
   // open times read 0 while the view is ahead of the wire or of the apply
-  assign short_applied_o = direct || view_late || last_late || take_back || (|skip_q) ||
-      (lead_count_q != '0 && !lead_leave);
+  assign short_applied_o = direct || (|skip_q) || lead_held;
 
 `ifndef SYNTHESIS
   // Applied event times and wire times, rebuilt against the PTP time
@@ -820,8 +803,6 @@ module omp_gcl_sched_queue
   view_never_lost_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       view_load |-> !view_pending_q || view_move || view_late);
-  take_back_keeps_lead_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) take_back |-> !lead_leave);
   applied_in_order_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop && applied_any_q |-> full_ns(
       ptp_time_i.sec, slot_q[0].sec, slot_q[0].ns
@@ -829,7 +810,7 @@ module omp_gcl_sched_queue
       ptp_time_i.sec, applied_sec_q, applied_ns_q
   ));
 
-  // In even time the wire follows the view two cycles later
+  // In even time the wire follows the view one or two cycles later
   logic [1:0] catch_hist_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -842,7 +823,8 @@ module omp_gcl_sched_queue
 
   wire_follows_view_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ##2 catch_hist_q == '0 |-> wire_gates_o == $past(open_o, 2));
+      ##2 catch_hist_q == '0 |-> wire_gates_o == $past(open_o, 2) ||
+      wire_gates_o == $past(open_o, 1));
   // The wire never passes over a state that is pending ahead of it
   stage_t lead_head;
 
@@ -850,26 +832,13 @@ module omp_gcl_sched_queue
 
   wire_keeps_order_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lead_count_q != '0 && !direct && !view_late && !last_late && !take_back && !flush_i |=>
+      lead_count_q != '0 && !direct && !view_late && !last_late && !flush_i |=>
       wire_q == $past(wire_q) || wire_q == $past(lead_head));
   hold_follows_apply_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni && !gate_enable_i |=> !hold_o);
 
-  // A state on the wire is never ahead of the PTP time. The time we see is
-  // InputStages cycles old, so the wire is up to that much later, rounded up
-  // to whole ns. In the cycle of a backward step the state left on the time
-  // before it, which we take on by the larger even step of 2 ns.
-  localparam int unsigned InputLagNs = (InputStages * CFG.clock_period_ps + 999) / 1000;
-
+  // A state goes to the wire only on a sample that has reached its wire time
   omp_time_t last_ptp_q;
-  logic      stepping_back;
-  longint    check_ns;
-
-  assign stepping_back = (ptp_time_i.sec < last_ptp_q.sec) ||
-      ((ptp_time_i.sec == last_ptp_q.sec) && (ptp_time_i.ns < last_ptp_q.ns));
-  assign check_ns = stepping_back ?
-      longint'(last_ptp_q.sec) * longint'(NsPerSecond) + longint'(last_ptp_q.ns) + 2 :
-      longint'(ptp_time_i.sec) * longint'(NsPerSecond) + longint'(ptp_time_i.ns);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -881,8 +850,8 @@ module omp_gcl_sched_queue
 
   never_early_on_wire_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wire_took_q |-> check_ns + longint'(InputLagNs) >=
-      full_ns(ptp_time_i.sec, wire_q.at.sec, wire_q.at.ns) + longint'(MarginNs));
+      wire_took_q |-> longint'(last_ptp_q.sec) * longint'(NsPerSecond) + longint'(last_ptp_q.ns) >=
+      full_ns(last_ptp_q.sec, wire_q.at.sec, wire_q.at.ns));
 `endif
 
 endmodule

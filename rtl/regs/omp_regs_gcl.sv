@@ -55,7 +55,7 @@ module omp_regs_gcl
 
   localparam logic [DataWidth-1:0] GclCtrlMask = 32'h0000_FF01;
   localparam gcl_ctrl_reg_t GclCtrlReset = 32'h0000_FF00;
-  localparam logic [31:0] StepThresholdReset = 32'd1000;
+  localparam logic [31:0] StepThresholdReset = 32'(StepThresholdResetNs);
   localparam logic [DataWidth-1:0] TickGranularityValue = 32'd10;
 
   gcl_ctrl_reg_t                                  gcl_ctrl_q;
