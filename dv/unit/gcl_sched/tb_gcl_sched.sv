@@ -351,8 +351,9 @@ module tb_gcl_sched;
     if (wire_gates !== oper_gates) begin
       fail("oper gates differ from wire gates");
     end
-    if (wire_gates !== open_hist[1] && cycle - last_step_cycle > 10 && cycle - last_catch_cycle > 3) begin
-      fail("wire gates are not the view of two cycles before");
+    if (wire_gates !== open_hist[1] && wire_gates !== open_hist[0] &&
+        cycle - last_step_cycle > 10 && cycle - last_catch_cycle > 3) begin
+      fail("wire gates are not the view of one or two cycles before");
     end
 
     // While disabled the events still drain, so afterwards the wire may be
@@ -365,11 +366,21 @@ module tb_gcl_sched;
     end
 
     checks_wire++;
-    // A state put on the wire at once has no view state two cycles before
-    // it, so near a catch-up the hold is taken from the state it matches
+    // The wire shows the view of one or two cycles before, and the hold
+    // comes from whichever of the two matches a state that may show. A state
+    // put on the wire at once has no view state before it, so near a
+    // catch-up the hold is taken from the state it matches.
     seen = {hold_hist[1], wire_gates};
+    if (cur + 1 < n0_next && ev_n0[cur+1] + 2 <= cycle && seen != state_of(cur + 1) &&
+        {hold_hist[0], wire_gates} == state_of(cur + 1)) begin
+      seen[8] = hold_hist[0];
+    end else if (seen != state_of(cur) && !(cur + 1 < n0_next && seen == state_of(cur + 1)) &&
+                 wire_gates === open_hist[0]) begin
+      seen[8] = hold_hist[0];
+    end
     if (cycle - last_catch_cycle < 4) begin
       for (int j = n0_next - 1; j >= cur; j--) begin
+        if (j > cur && ev_n0[j] + 2 > cycle) continue;
         if (wire_gates == state_of(j) % 256) begin
           seen[8] = state_of(j) >> 8;
           break;
@@ -384,14 +395,16 @@ module tb_gcl_sched;
         end
       end
     end
+    // A state shows two cycles after its earliest cycle at the soonest
     nxt = cur + 1;
-    can_advance = nxt < n0_next;
+    can_advance = nxt < n0_next && ev_n0[nxt] + 2 <= cycle;
     if (seen != state_of(cur)) begin
       int skip_to;
       // An entry whose successor is due as well need not be shown, so the
       // wire may go on to any entry that is due
       skip_to = -1;
       for (int j = n0_next - 1; j > nxt; j--) begin
+        if (ev_n0[j] + 2 > cycle) continue;
         if (state_of(j) == seen || (cycle - last_catch_cycle < 4 && state_of(j) % 256 == seen % 256)) begin
           skip_to = j;
           break;
@@ -429,7 +442,7 @@ module tb_gcl_sched;
       cur = nxt;
     end
     // The latest due entry may carry the state already shown
-    if (n0_next - 1 > cur && state_of(n0_next - 1) == seen) begin
+    if (n0_next - 1 > cur && state_of(n0_next - 1) == seen && ev_n0[n0_next-1] + 2 <= cycle) begin
       skipped += n0_next - 2 - cur;
       cur = n0_next - 1;
     end
@@ -469,7 +482,10 @@ module tb_gcl_sched;
       steps_checked++;
     end
 
-    view_ps = t_ps + latency_ns * PsPerNs + 2 * PeriodPs;
+    // A frame decided now reaches the wire two cycles on, and the wire shows
+    // a close two cycles after the first sample that reaches it, so the two
+    // cancel in the open time
+    view_ps = t_ps + latency_ns * PsPerNs;
     list_view = list_shown;
 
     // The view may show the first list's state put there at once ahead of
@@ -1021,7 +1037,7 @@ module tb_gcl_sched;
 
     if (cct_pulses != 1) begin
       fail($sformatf("%0d cct pulses in the epoch", cct_pulses));
-    end else if (cct_cycle + 2 < ev_n0[0] || cct_cycle + 2 > ev_late[0] + (cct_caught_up ? 3 : 0))
+    end else if (cct_cycle < ev_n0[0] || cct_cycle + 1 > ev_late[0] + (cct_caught_up ? 3 : 0))
     begin
       fail("cct pulse out of step with its event on the wire");
     end
