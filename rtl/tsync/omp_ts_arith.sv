@@ -470,42 +470,42 @@ module omp_ts_arith
 
   for (genvar place = 0; place < NumReq; place++) begin : g_place_checks
     one_answer_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_o[place].valid |=> !rsp_o[place].valid);
+    assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) rsp_o[place].valid |=> !rsp_o[place].valid);
     // verilog_format: off
     answer_to_job_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
         rsp_o[place].valid |-> req_i[place].valid && held[place] && !waiting[place]);
     operands_held_a :
-    assume property (@(posedge clk_i) disable iff (!rst_ni)
+    assume property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
         req_i[place].valid && !rsp_o[place].valid |=> $stable(req_i[place]));
     // verilog_format: on
   end
 
   one_place_answered_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(answered));
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) $onehot0(answered));
   in_service_onehot_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) busy |-> $onehot(serving));
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) busy |-> $onehot(serving));
   no_preemption_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> !busy || finishing);
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) load |-> !busy || finishing);
   // verilog_format: off
   in_service_not_waiting_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       busy |-> (serving & waiting) == '0 && (serving & ~held) == '0);
   place_kept_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       busy && !finishing |=> serving == $past(serving));
   service_cycles_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       finishing |-> served_q + 1 == service_cycles(kind_q));
   units_idle_between_jobs_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       load |-> mul_ready && (div_idle || div_done));
   // verilog_format: on
 
   for (genvar index = 0; index < NumWork; index++) begin : g_work_checks
     // verilog_format: off
     one_writer_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
         $countones({tdiff_valid && tdiff_tag[WorkIndexWidth-1:0] == work_index_t'(index),
                     add_done && add_dst_q == work_index_t'(index),
                     mul_done && mul_tag == work_index_t'(index),

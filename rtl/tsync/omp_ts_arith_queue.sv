@@ -137,21 +137,21 @@ module omp_ts_arith_queue #(
   end
 
   grant_onehot_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant_q));
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) $onehot0(grant_q));
   waiting_held_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (waiting_q & ~held_q) == '0);
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) (waiting_q & ~held_q) == '0);
   answer_held_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (answer_i & ~held_q) == '0);
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) (answer_i & ~held_q) == '0);
   answer_not_waiting_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (answer_i & waiting_q) == '0);
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) (answer_i & waiting_q) == '0);
   one_grant_when_enabled_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) enable_i && candidate != '0 |-> $onehot(
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) enable_i && candidate != '0 |-> $onehot(
       grant
   ));
   urgent_first_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (grant & ~urgent_q) != '0 |-> !any_urgent);
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) (grant & ~urgent_q) != '0 |-> !any_urgent);
   arrival_order_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) order_ok);
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) order_ok);
 `endif
 
 endmodule

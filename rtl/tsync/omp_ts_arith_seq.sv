@@ -233,13 +233,13 @@ module omp_ts_arith_seq
 `ifndef SYNTHESIS
   // verilog_format: off
   landing_was_pending_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (landing_i & ~pending_q) == '0);
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) (landing_i & ~pending_q) == '0);
   landing_predicted_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       rst_ni && $past(rst_ni) |->
       landing_i == $past(landing_next_i) && sum_done_i == $past(sum_start_i));
   idle_between_jobs_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       load_i |-> pending_next == '0 && !sum_pending_next);
   // verilog_format: on
 `endif

@@ -187,25 +187,25 @@ module omp_ts_clock
   assign sync_high     = WideWidth'(rate_base_q) + (WideWidth'(rate_base_q) >> BoundShift);
 
   local_advance_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       running_q |-> local_advance == WideWidth'(local_inc_pipe_q[1]));
   sync_advance_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       running_q && !stepped |-> sync_advance == WideWidth'(sync_inc_pipe_q[1]));
   sync_forward_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       running_q && !stepped |-> sync_advance != '0);
   sync_rate_bound_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       WideWidth'(sync_inc_q) >= sync_low && WideWidth'(sync_inc_q) <= sync_high);
   step_requested_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       running_q && stepped |-> step_history_q[2]);
   step_count_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       running_q && stepped |-> steps_q == steps_prev_q + 1'b1);
   ptp_time_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       running_q |-> ptp_time_o == {sync_prev_q.sec, {PtpNsPad{1'b0}}, sync_prev_q.ns});
 `endif
 

@@ -203,17 +203,17 @@ module omp_ts_clock_acc
 
 `ifndef SYNTHESIS
   ns_below_billion_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(ns_q) < NsPerSecond);
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) 32'(ns_q) < NsPerSecond);
   lowest_candidate_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !set_q |-> in_range[0]);
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) !set_q |-> in_range[0]);
   one_candidate_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !set_q |-> $onehot(chosen));
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) !set_q |-> $onehot(chosen));
   mode_matches_step_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) mode_i == step_mode(
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) mode_i == step_mode(
       step_i.valid, step_i.set, step_i.negative
   ));
   step_normalized_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       step_i.valid |-> 32'(step_i.value.ns) < NsPerSecond);
 `endif
 

@@ -203,12 +203,12 @@ module omp_ts_div
 `ifndef SYNTHESIS
   // verilog_format: off
   start_when_idle_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == DivIdle);
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) start_i |-> state_q == DivIdle);
   remainder_below_divisor_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       state_q == DivStep && step_q != '0 && den_ok_q && !over_q |-> rem_q < divisor_q);
   divisor_normalized_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       state_q == DivAlign && den_ok_q && shift_q != '0 |-> divisor_q[DivisorWidth-1]);
   // verilog_format: on
 `endif

@@ -263,16 +263,16 @@ module omp_ts_frame_track
 
 `ifndef SYNTHESIS
   word_on_enable_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) word_valid_o |-> $past(ce_i));
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) word_valid_o |-> $past(ce_i));
   first_word_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       first_next_o && ce_i |=> word_valid_o && word_index_o == '0);
   end_bytes_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) word_end_o |-> word_bytes_o < 3'd4);
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) word_end_o |-> word_bytes_o < 3'd4);
   end_after_word_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) end_o |-> $past(word_end_o));
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) end_o |-> $past(word_end_o));
   end_gap_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) end_o |-> !word_end_o);
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) end_o |-> !word_end_o);
 `endif
 
 endmodule

@@ -274,30 +274,30 @@ module omp_ts_msg_tx
 
 `ifndef SYNTHESIS
   ack_onehot_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(ack_o));
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) $onehot0(ack_o));
   ack_between_frames_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> !msg_o.valid);
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) take |-> !msg_o.valid);
   ack_first_word_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) take |=> msg_o.valid && msg_o.first);
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) take |=> msg_o.valid && msg_o.first);
   logic stalled;
   assign stalled = msg_o.valid && !msg_i.ready;
 
   word_held_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) stalled |=> $stable(msg_o));
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) stalled |=> $stable(msg_o));
   frame_continues_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       msg_o.valid && msg_i.ready && !msg_o.last |=> msg_o.valid && !msg_o.first);
   frame_ends_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       msg_o.valid && msg_i.ready && msg_o.last |=> !msg_o.valid);
   kind_supported_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       take |-> chosen.kind inside {MsgSync, MsgFollowUp, MsgPdelayReq, MsgPdelayResp,
                                          MsgPdelayRespFollowUp});
 
   for (genvar s = 0; s < NumMsgSrc; s++) begin : g_ack_check
     ack_valid_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) ack_o[s] |-> req_i[s].valid);
+    assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) ack_o[s] |-> req_i[s].valid);
   end
 `endif
 

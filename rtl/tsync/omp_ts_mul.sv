@@ -278,12 +278,12 @@ module omp_ts_mul
 `ifndef SYNTHESIS
   // verilog_format: off
   start_when_ready_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !issue_q);
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) start_i |-> !issue_q);
   known_shift_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       start_i |-> shift_i inside {6'd0, 6'(LimbShift), 6'(RateShift)});
   top_limb_fits_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       finish_q |-> sum_q[SumWidth-1:2*LimbWidth-1] == '0 || &sum_q[SumWidth-1:2*LimbWidth-1]);
   // verilog_format: on
 `endif

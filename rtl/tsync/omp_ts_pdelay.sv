@@ -555,32 +555,32 @@ module omp_ts_pdelay
 
 `ifndef SYNTHESIS
   one_job_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       job_o.valid && !job_i.valid |=> job_o.valid && $stable(
       job_o
   ));
   answer_for_job_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) job_i.valid |-> job_o.valid);
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) job_i.valid |-> job_o.valid);
   request_held_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       initiator_req_o.valid && !initiator_ack_i && !start && enable && !restart |=>
       initiator_req_o.valid && $stable(
       initiator_req_o
   ));
   slot_while_awaited_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       open_q && !t1_valid_q |-> req_slot_o.valid && req_slot_o.seq_id == seq_q);
   window_count_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= CountWidth'(Depth));
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) count_q <= CountWidth'(Depth));
   job_with_state_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) job_q.valid == (job_state_q != JobIdle));
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) job_q.valid == (job_state_q != JobIdle));
   ratio_job_needs_pairs_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       job_state_q == JobRatio && !stale_q |-> count_q >= CountWidth'(2));
   capable_needs_delay_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) as_capable_q |-> delay_valid_q);
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) as_capable_q |-> delay_valid_q);
   interval_range_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       enable |-> int'(port_ctrl_i.log_pdelay_interval) >= LogIntervalMin &&
       int'(port_ctrl_i.log_pdelay_interval) <= LogIntervalMax);
 `endif

@@ -129,15 +129,15 @@ module omp_ts_pdelay_resp
 
 `ifndef SYNTHESIS
   held_until_ack_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       req_o.valid && !ack_i && !request && !restart_i && enable_i |=> req_o.valid && $stable(
       req_o
   ));
   slot_while_awaited_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       state_q == RespWaitStamp |-> slot_o.valid);
   follow_up_after_stamp_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == RespWaitFollowUp |-> $past(
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) state_q == RespWaitFollowUp |-> $past(
       state_q
   ) == RespWaitFollowUp || $past(
       stamp_back

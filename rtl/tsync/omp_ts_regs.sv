@@ -285,48 +285,48 @@ module omp_ts_regs
   // verilog_format: off
   // APB slave rules
   pready_in_access_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       apb_rsp_o.pready |-> apb_req_i.psel && apb_req_i.penable);
   pslverr_with_pready_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       apb_rsp_o.pslverr |-> apb_rsp_o.pready);
   rdata_zero_on_error_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       apb_rsp_o.pslverr |-> apb_rsp_o.prdata == '0);
   two_wait_states_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       state_q == StIdle && apb_req_i.psel |-> ##3 apb_rsp_o.pready);
   pready_one_cycle_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       apb_rsp_o.pready |=> !apb_rsp_o.pready);
   master_holds_access_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       apb_req_i.psel && apb_req_i.penable && !apb_rsp_o.pready |=>
       apb_req_i.psel && apb_req_i.penable && $stable(apb_req_i.paddr) &&
       $stable(apb_req_i.pwrite) && $stable(apb_req_i.pwdata));
 
   // Decode
   one_page_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       $onehot0(dec_select_q));
   one_answer_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       state_q == StSelect |-> $onehot0(page_ok_q));
 
   // Control outputs
   one_slave_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       $onehot0(port_slave));
   strobes_one_cycle_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       inc_load_o.valid || trim_o.valid || host_step_o.valid |=>
       !inc_load_o.valid && !trim_o.valid && !host_step_o.valid);
   strobes_after_write_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       inc_load_o.valid || trim_o.valid || host_step_o.valid |->
       $past(page_write[PageClock]) && state_q == StSelect);
   trim_in_grandmaster_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       trim_o.valid || host_step_o.valid |-> ctrl_o.grandmaster);
   // verilog_format: on
 `endif

@@ -242,19 +242,19 @@ module omp_ts_regs_clock
 `ifndef SYNTHESIS
   // verilog_format: off
   no_access_in_clock_reset_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       !time_rst_ni |=> !inc_load_o.valid && !trim_o.valid && !host_step_o.valid);
   trim_within_bound_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       trim_o.valid |-> (trim_o.rate < 0 ? -trim_o.rate : trim_o.rate) <= RateWidth'($past(rate_bound_i)));
   staged_ns_legal_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       set_time_q.ns < NsWidth'(NsPerSecond));
   step_ns_legal_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       host_step_o.valid |-> host_step_o.value.ns < NsWidth'(NsPerSecond));
   step_kind_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       host_step_o.valid |-> !(host_step_o.set && host_step_o.negative));
   // verilog_format: on
 `endif

@@ -339,18 +339,18 @@ module omp_ts_regs_global
 `ifndef SYNTHESIS
   // verilog_format: off
   settings_legal_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       log_interval_legal(log_sync_interval_q) && pd_ctrl_q.window >= 4'd2 &&
       pd_ctrl_q.window <= 4'(CFG.window_depth) && pd_ctrl_q.egress_timeout != '0 &&
       rate_bound_q <= RateBoundMax && servo_ctrl_q.sync_timeout != '0);
   irq_follows_status_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       irq_o == |(irq_status_q & irq_enable_q));
   irq_event_sets_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       irq_events != '0 |=> (irq_status_q & $past(irq_events)) == $past(irq_events));
   irq_bits_in_mask_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       ((irq_status_q | irq_enable_q) & ~IrqMask) == '0);
   // verilog_format: on
 `endif

@@ -233,10 +233,10 @@ module omp_ts_regs_port
 `ifndef SYNTHESIS
   // verilog_format: off
   settings_legal_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       port_ctrl_q.speed != SpeedRefused && log_interval_legal(port_ctrl_q.log_pdelay_interval));
   no_second_slave_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       port_ctrl_q.role == RoleSlave && !$past(port_ctrl_q.role == RoleSlave) |->
       !$past(other_slave_i));
   // verilog_format: on

@@ -319,22 +319,22 @@ module omp_ts_rx_tap
   end
 
   one_event_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(evt_o));
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) $onehot0(evt_o));
   record_event_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) msg_o.valid == (rx_kinds != '0));
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) msg_o.valid == (rx_kinds != '0));
   release_latency_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) evt_o != '0 |-> $past(
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) evt_o != '0 |-> $past(
       word_end, RxReleaseCycles - 1
   ));
   one_per_frame_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) evt_o != '0 |=> evt_o == '0);
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) evt_o != '0 |=> evt_o == '0);
   record_normalized_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) msg_o.valid |->
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) msg_o.valid |->
       32'(msg_o.ingress_local.ns) < NsPerSecond && 32'(msg_o.ingress_sync.ns) < NsPerSecond);
   stamp_stable_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) msg_o.valid |-> !stamp_valid);
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) msg_o.valid |-> !stamp_valid);
   fields_stable_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) msg_o.valid |-> !$past(
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) msg_o.valid |-> !$past(
       word_valid && word_index >= IndexWidth'(FirstFieldWord)
   ));
 `endif

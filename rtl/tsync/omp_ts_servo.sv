@@ -607,35 +607,35 @@ module omp_ts_servo
   assign waiting = job_o.valid && !job_i.valid;
 
   job_held_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) waiting |=> $stable(job_o));
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) waiting |=> $stable(job_o));
   answer_for_job_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) job_i.valid |-> job_o.valid);
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) job_i.valid |-> job_o.valid);
   answer_fits_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       answer && job_kind_q == JobIncrement && !job_i.error |->
       job_i.value[0][ValueWidth-1:IncWidth] == '0);
   rate_from_answer_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rate_o.valid |-> $past(answer));
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) rate_o.valid |-> $past(answer));
   step_from_host_or_servo_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       step_o.valid |-> host_step_i.valid || servo_step_valid);
   host_or_servo_step_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       !(host_step_i.valid && servo_step_valid));
   servo_step_outside_grandmaster_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       servo_step_valid |-> !ctrl_i.grandmaster && !servo_step.set);
   servo_rate_bounded_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       servo_rate_valid |-> (servo_rate < 0 ? -servo_rate : servo_rate) <= RateWidth'(limit_q));
   servo_rate_outside_grandmaster_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       servo_rate_valid |-> !ctrl_i.grandmaster);
   sum_held_when_clamped_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       servo_rate_valid && (over_q || under_q) |=> $stable(sum_q));
   lock_needs_threshold_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       locked_d && !locked_q |-> decide_servo && within_lock_q);
   // verilog_format: on
 `endif

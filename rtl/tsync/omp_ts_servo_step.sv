@@ -127,10 +127,10 @@ module omp_ts_servo_step
 `ifndef SYNTHESIS
   // verilog_format: off
   step_ns_legal_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       step_o.valid |-> 32'(step_o.value.ns) < NsPerSecond);
   one_way_negative_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       step_o.valid |-> !(negative[0] && negative[1]));
   // verilog_format: on
 `endif

@@ -170,15 +170,15 @@ module omp_ts_stamp_add
   localparam int unsigned Stages = 4;
 
   input_normalized_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |->
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) valid_i |->
       32'(now_i.local_time.ns) < NsPerSecond && 32'(now_i.sync_time.ns) < NsPerSecond);
   output_normalized_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |->
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) valid_o |->
       32'(stamp_o.local_time.ns) < NsPerSecond && 32'(stamp_o.sync_time.ns) < NsPerSecond);
   fixed_latency_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> ##Stages valid_o);
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) valid_i |-> ##Stages valid_o);
   no_extra_output_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> $past(valid_i, Stages));
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) valid_o |-> $past(valid_i, Stages));
 `endif
 
 endmodule

@@ -85,7 +85,7 @@ module omp_ts_stamp_cap
 
 `ifndef SYNTHESIS
   capture_gap_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) capture_i |=> !capture_i);
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) capture_i |=> !capture_i);
 `endif
 
 endmodule

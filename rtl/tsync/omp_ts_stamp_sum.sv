@@ -82,7 +82,7 @@ module omp_ts_stamp_sum
 `ifndef SYNTHESIS
   // verilog_format: off
   sum_normalized_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       valid_o |-> 32'(sum_o.ns) < NsPerSecond);
   // verilog_format: on
 `endif

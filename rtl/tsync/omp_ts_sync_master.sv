@@ -366,38 +366,38 @@ module omp_ts_sync_master
 
   // verilog_format: off
   request_held_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       msg_req_o.valid && !msg_ack_i |=> msg_req_o.valid && $stable(msg_req_o));
   request_free_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       (open_sync || send_follow_up) |-> req_free);
   job_held_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       job_o.valid && !job_i.valid |=> job_o.valid && $stable(job_o));
   answer_in_flight_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) job_i.valid |-> job_o.valid);
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) job_i.valid |-> job_o.valid);
   one_job_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> !job_o.valid);
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) issue |-> !job_o.valid);
   slot_awaited_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       slot_o.valid == (state_q == MasterStamp));
   slot_kept_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       slot_o.valid && !open_sync |=> !slot_o.valid || $stable(slot_o.seq_id));
   own_stamp_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       state_q == MasterStamp && egress_ok |->
       slot_history_q[TxStampCycles-1] == slot_o);
   follow_up_after_stamp_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       send_follow_up |-> (ctrl_i.grandmaster ? state_q == MasterStamp && egress_ok :
                           stamp_seen_q && answer_seen_q && state_q == MasterJob && job_done));
   timeout_set_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_i.egress_timeout != '0);
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) ctrl_i.egress_timeout != '0);
   job_of_exchange_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == MasterJob |-> job_o.valid);
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) state_q == MasterJob |-> job_o.valid);
   exchange_needs_role_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       state_q != MasterIdle |-> active_q);
   // verilog_format: on
 `endif

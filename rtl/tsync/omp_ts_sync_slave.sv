@@ -507,34 +507,34 @@ module omp_ts_sync_slave
 
   // verilog_format: off
   pairing_rule_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       pair_now |-> wait_valid_q && record_q.kind == MsgFollowUp &&
       record_q.seq_id == wait_q.seq_id && record_q.source == wait_q.source);
   pair_newest_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       pair_now |-> wait_number_q == sync_count_q);
   forward_newest_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       forward |-> job_number_q == sync_count_q);
   forward_held_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> !forwarded_q);
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) issue |-> !forwarded_q);
   nothing_waits_outside_role_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       !slave_valid_q |-> !wait_valid_q && !pair_valid_q);
   job_held_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       job_o.valid && !job_i.valid |=> job_o.valid && $stable(job_o));
   answer_in_flight_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) job_i.valid |-> job_o.valid);
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) job_i.valid |-> job_o.valid);
   one_job_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> !job_o.valid);
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) issue |-> !job_o.valid);
   stale_answer_dropped_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       answered && job_stale_q |=> !result_o.valid && !receipt_valid_o);
   holdover_on_timeout_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) timeout_q |-> holdover_q);
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) timeout_q |-> holdover_q);
   timeout_set_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) servo_ctrl_i.sync_timeout != '0);
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) servo_ctrl_i.sync_timeout != '0);
   // verilog_format: on
 `endif
 

@@ -165,7 +165,7 @@ module omp_ts_tdiff
 `ifndef SYNTHESIS
   // verilog_format: off
   stamps_normalized_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       valid_i |-> minuend_i.ns < NsWidth'(NsPerSecond) && subtrahend_i.ns < NsWidth'(NsPerSecond));
   // verilog_format: on
 `endif

@@ -237,30 +237,30 @@ module omp_ts_tx_tap
   end
 
   one_return_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(out_q.slot_valid));
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) $onehot0(out_q.slot_valid));
   return_event_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       evt_o.stamped == (returned != '0) && !(evt_o.stamped && evt_o.unmatched));
   for (genvar k = 0; k < NumSlots; k++) begin : g_slot_check
     return_open_slot_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
         returned[k] |-> slot_i[k].valid && slot_i[k].seq_id == out_q.seq_id);
     match_at_end_a :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) out_q.slot_valid[k] |-> $past(
+    assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) out_q.slot_valid[k] |-> $past(
         slot_i[k].valid, TxStampCycles
     ));
   end
   return_latency_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) evt_o != '0 |-> $past(
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) evt_o != '0 |-> $past(
       word_end, TxStampCycles - 1
   ));
   one_per_frame_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) evt_o != '0 |=> evt_o == '0);
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) evt_o != '0 |=> evt_o == '0);
   return_normalized_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) evt_o.stamped |->
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) evt_o.stamped |->
       32'(stamp.local_time.ns) < NsPerSecond && 32'(stamp.sync_time.ns) < NsPerSecond);
   stamp_stable_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) evt_o.stamped |-> !stamp_valid);
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) evt_o.stamped |-> !stamp_valid);
 `endif
 
 endmodule

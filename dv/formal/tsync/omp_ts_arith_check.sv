@@ -124,22 +124,22 @@ module omp_ts_arith_check #(
 `else
   // verilog_format: off
   granted_waiting_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) granted_waiting == '1)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) granted_waiting == '1)
   else $error("job granted again, or before it was waiting (places %b)", loaded);
   granted_first_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) granted_first == '1)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) granted_first == '1)
   else $error("place %b granted ahead of an urgent or older job (waiting %b)", loaded, eligible);
   one_grant_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) one_grant)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) one_grant)
   else $error("two places granted at once (%b)", loaded);
   grant_when_enabled_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_when_enabled)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) grant_when_enabled)
   else $error("no grant with the sequencer free and jobs waiting (%b)", eligible);
   places_shown_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) places_shown)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) places_shown)
   else $error("held %b or waiting %b does not match the jobs %b", held_i, waiting_i, job_q);
   answer_granted_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) answer_granted)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) answer_granted)
   else $error("answer %b to a place without a granted job", answer_i);
   // verilog_format: on
 `endif

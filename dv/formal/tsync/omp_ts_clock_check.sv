@@ -175,29 +175,29 @@ module omp_ts_clock_check
 `else
   // verilog_format: off
   local_advance_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) running_q |-> local_exact)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) running_q |-> local_exact)
   else $error("local clock did not advance by its increment %0h", local_inc_q[Stages-1]);
   sync_advance_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) running_q && !landing |-> sync_exact)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) running_q && !landing |-> sync_exact)
   else $error("synchronized clock did not advance by its increment %0h", sync_inc_q[Stages-1]);
   sync_forward_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) running_q && !landing |-> sync_forward)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) running_q && !landing |-> sync_forward)
   else $error("synchronized clock went back without a step");
   step_lands_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) steps_counted)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) steps_counted)
   else $error("step count %0d after %0d, step landing %0b", steps_i, steps_prev_q, landing);
   set_lands_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) landing && landed.set |-> set_exact)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) landing && landed.set |-> set_exact)
   else $error("set did not land four edges after its request");
   step_adds_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1)
       running_q && landing && !landed.set |-> step_exact)
   else $error("step did not land on the time of its edge four edges after its request");
   ptp_time_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) running_q |-> ptp_follows)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) running_q |-> ptp_follows)
   else $error("ptp_time_o is not the synchronized time of the edge before");
   ns_in_range_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ns_in_range);
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) ns_in_range);
   // verilog_format: on
 `endif
 

@@ -192,34 +192,34 @@ module omp_ts_msg_check
 `else
   // verilog_format: off
   word_placed_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) word_placed)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) word_placed)
   else $error("first word inside a frame, or a word outside one");
   valid_kept_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_kept)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) valid_kept)
   else $error("valid dropped inside a frame");
   gap_kept_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) gap_kept)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) gap_kept)
   else $error("word offered in the cycle after the last word of a frame");
   word_held_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) word_held)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) word_held)
   else $error("word changed while ready was low");
   first_after_take_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) first_after_take)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) first_after_take)
   else $error("no first word in the cycle after a request was taken");
   first_from_take_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) first_from_take)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) first_from_take)
   else $error("frame started without a request taken for it");
   content_matches_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) content_matches)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) content_matches)
   else $error("frame word %0d does not belong to the message taken", index);
   length_matches_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) length_matches)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) length_matches)
   else $error("frame of %0d bytes for len %0d", frame_bytes, frame_len);
   took_valid_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) took_valid && took_one && took_between)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) took_valid && took_one && took_between)
   else $error("request taken while absent, inside a frame, or two at once");
   taken_in_time_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wait_over == '0)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) wait_over == '0)
   else $error("request held for %0d cycles", TakeBound);
   // verilog_format: on
 `endif

@@ -133,27 +133,27 @@ module omp_ts_reset_check
 
   // verilog_format: off
   no_clock_request_a :
-  assert property (@(posedge clk_i) disable iff (!rst_time_ni) quiet |-> no_request)
+  assert property (@(posedge clk_i) disable iff (rst_time_ni !== 1'b1) quiet |-> no_request)
   else $error("clock unit request during a reset on rst_n alone");
   increments_kept_a :
-  assert property (@(posedge clk_i) disable iff (!rst_time_ni) quiet && age_q != '0 |-> increments_kept)
+  assert property (@(posedge clk_i) disable iff (rst_time_ni !== 1'b1) quiet && age_q != '0 |-> increments_kept)
   else $error("clock increment changed by a reset on rst_n alone");
   steps_kept_a :
-  assert property (@(posedge clk_i) disable iff (!rst_time_ni)
+  assert property (@(posedge clk_i) disable iff (rst_time_ni !== 1'b1)
       quiet && age_q >= AgeWidth'(LandingCycles) |-> steps_kept)
   else $error("synchronized clock stepped by a reset on rst_n alone");
   time_continues_a :
-  assert property (@(posedge clk_i) disable iff (!rst_time_ni)
+  assert property (@(posedge clk_i) disable iff (rst_time_ni !== 1'b1)
       quiet && age_q >= AgeWidth'(SteadyCycles) && settle_q == '0 |-> time_continues)
   else $error("ptp_time_o jumped from %0d.%09d to %0d.%09d during a reset on rst_n alone",
               ptp_time_q.sec, ptp_time_q.ns, ptp_time_i.sec, ptp_time_i.ns);
   refresh_consistent_a :
-  assert property (@(posedge clk_i) disable iff (!rst_time_ni)
+  assert property (@(posedge clk_i) disable iff (rst_time_ni !== 1'b1)
       quiet && rate_load_i.valid |-> load_consistent)
   else $error("refresh after a reset on rst_n alone loads SYNC_INC 0x%09h against LOCAL_INC 0x%09h",
               rate_load_i.sync_inc, info_i.local_inc);
   consistent_after_release_a :
-  assert property (@(posedge clk_i) disable iff (!rst_time_ni)
+  assert property (@(posedge clk_i) disable iff (rst_time_ni !== 1'b1)
       quiet && rst_core_ni && released_q >= ReleaseWidth'(RefreshCycles) |-> consistent)
   else $error("SYNC_INC 0x%09h is not LOCAL_INC 0x%09h x (1 + RATE) after a reset on rst_n alone",
               info_i.sync_inc, info_i.local_inc);

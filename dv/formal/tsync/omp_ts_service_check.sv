@@ -84,7 +84,7 @@ module omp_ts_service_check
 `else
   // verilog_format: off
   answer_on_time_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) answer == due)
+  assert property (@(posedge clk_i) disable iff (rst_ni !== 1'b1) answer == due)
   else $error("answers %b where the service times give %b", answer, due);
   // verilog_format: on
 `endif
