@@ -8,6 +8,7 @@ localparam longint GclShortNs = 8;
 localparam longint GclStartToleranceNs = 6;
 localparam int unsigned GclHistory = 8;
 localparam int unsigned GclTimingLimit = 2;
+localparam longint GclLateNs = (longint'(GclTimingLimit) * ClockPeriodPs + 999) / 1000;
 
 omp_ref_pkg::gcl_model gcl_ref = new();
 omp_speed_e gcl_speed = Speed10G;
@@ -270,9 +271,10 @@ task automatic gcl_check_timing(input string label, input longint from_ns, input
     int deviation;
     target = times[i] - latency;
 
-    // Changes before this one that the model does not have
+    // Changes before this one that the model does not have. A change due
+    // just before the window may show up to the timing limit into it.
     while (next < gcl_changes.size() && gcl_changes[next].ns < target - GclEarlyNs) begin
-      if (gcl_changes[next].ns > from_ns + GclEdgeNs && failures++ < 10)
+      if (gcl_changes[next].ns > from_ns + GclEdgeNs + GclLateNs && failures++ < 10)
         tb_fail($sformatf(
                 "%s: gate change to %02h at %0d that the schedule does not have",
                 label,
@@ -2911,6 +2913,291 @@ task automatic gcl_test_step_ladder(input string mode);
   measure($sformatf("step_ladder_%s_cycles", mode), worst, GclTimingLimit);
 endtask
 
+// Steps past many entries
+
+localparam int unsigned GclDeepEntries = 28;
+localparam longint GclDeepCycleNs = 6000;
+localparam longint GclDeepLeadNs = 12;
+localparam longint GclDeepLandNs = 20;
+localparam longint GclDeepAheadNs = 3000;
+localparam int unsigned GclDeepWatchCycles = 64;
+localparam longint GclWideCycleNs = 23_556;
+localparam longint GclWideLeadNs = 60;
+
+longint unsigned gcl_open_max[int unsigned];
+
+// Largest open time of any class at every falling edge, started with the
+// gate sampler and stopped with it. No port shows the open times, so we
+// read them from the port's gate view.
+task automatic gcl_open_sample_start();
+  int unsigned id;
+  gcl_open_max.delete();
+  id = gcl_sampler_id;
+  fork
+    forever begin
+      longint unsigned largest;
+      @(negedge clk);
+      if (!gcl_sampling || id != gcl_sampler_id) break;
+      largest = 0;
+      for (int c = 0; c < NumClasses; c++) begin
+        if ($isunknown(u_dut.gate_view.open_ns[c])) largest = 64'hFFFF_FFFF;
+        else if (longint'(u_dut.gate_view.open_ns[c]) > largest)
+          largest = longint'(u_dut.gate_view.open_ns[c]);
+      end
+      gcl_open_max[cycle] = largest;
+    end
+  join_none
+endtask
+
+// Entries of MinIntervalNs with gates 0x01 to 0x1C, then all open to the
+// cycle end
+function automatic void gcl_list_deep(output gcl_entry_t main_list[$]);
+  for (int i = 0; i < GclDeepEntries; i++)
+    main_list.push_back(omp_ref_pkg::set_gates(8'(i + 1), 64'(MinIntervalNs)));
+  main_list.push_back(omp_ref_pkg::set_gates(
+      8'hFF, 64'(GclDeepCycleNs - longint'(GclDeepEntries * MinIntervalNs))));
+endfunction
+
+function automatic void gcl_list_wide(output gcl_entry_t main_list[$]);
+  main_list = '{
+      omp_ref_pkg::set_gates(8'h74, 4000),
+      omp_ref_pkg::set_gates(8'h00, 3000),
+      omp_ref_pkg::set_gates(8'hFF, 5000),
+      omp_ref_pkg::set_gates(8'hFF, 5556),
+      omp_ref_pkg::set_gates(8'h00, 6000)
+  };
+endfunction
+
+task automatic gcl_deep_setup(input gcl_entry_t main_list[$], input longint cycle_ns,
+                              input int unsigned latency, output longint base_ns);
+  gcl_entry_t subs[16][$];
+  set_time(GclStepEpochNs);
+  gcl_setup(gcl_speed, latency, 8'hFF);
+  gcl_empty_subs(subs);
+  gcl_load(main_list, subs, cycle_ns, 0);
+  gcl_recording = 1'b1;
+  gcl_change(gcl_align(now_ns() + 25_000, 1000), base_ns);
+  gcl_wait_until(base_ns + cycle_ns);
+endtask
+
+// First cycle start at or after t_ns of schedule time
+function automatic longint gcl_cycle_start_after(input longint base_ns, input longint cycle_ns,
+                                                 input longint t_ns);
+  return base_ns + ((t_ns - base_ns + cycle_ns - 1) / cycle_ns) * cycle_ns;
+endfunction
+
+// One step from lead_ns before the wire time of the entry due at due_ns,
+// jump_ns forward. From cycle 0 the gates may show the state before the step
+// and then the state in force, which must stand from cycle 2 on, and every
+// open time reads 0 from cycle 2 until it stands. A passed entry never shows.
+// Returns the cycles in which the state in force first showed and from which
+// it stood, -1 for never. passed is the number of gate changes the step must
+// pass, or -1 to leave it unchecked.
+task automatic gcl_deep_trial(input string label, input longint due_ns, input longint lead_ns,
+                              input longint jump_ns, input int passed,
+                              input logic [7:0] expected, input longint run_ns,
+                              output int first, output int stood);
+  longint times[$];
+  bit [7:0] states[$];
+  longint latency;
+  int unsigned last_old;
+  int unsigned strays;
+  int unsigned open_cycles;
+  int open_first;
+  int last_offset;
+  int open_until;
+  logic [7:0] run_gates[$];
+  int run_from[$];
+  int run_to[$];
+  string seen;
+  gcl_step_t step;
+  logic [7:0] previous;
+  logic [7:0] in_force;
+
+  latency = longint'(gcl_latency);
+  first = -1;
+  stood = -1;
+
+  // Step
+  @(negedge clk);
+  last_old = cycle + gcl_cycles_until(due_ns - latency - lead_ns) - 1;
+  while (cycle + 4 < last_old) @(negedge clk);
+  gcl_sample_start();
+  gcl_open_sample_start();
+  while (cycle < last_old) @(negedge clk);
+  gcl_changes.delete();
+  gcl_step_now(jump_ns);
+  step = gcl_steps[$];
+  wait_cycles(GclDeepWatchCycles);
+  gcl_sampling = 1'b0;
+
+  // Schedule around the step
+  previous = gcl_ref.gates_at(step.before_ns + latency);
+  in_force = gcl_ref.gates_at(step.after_ns + latency);
+  gcl_ref.changes_between(step.before_ns + latency, step.after_ns + latency, times, states);
+  if (passed >= 0 && times.size() != passed)
+    tb_fail($sformatf("%s: the step passed %0d gate changes, not %0d", label, times.size(),
+                      passed));
+  if (in_force !== expected)
+    tb_fail($sformatf("%s: the step landed in %02h, not %02h", label, in_force, expected));
+
+  // Runs of equal gates from cycle 0
+  last_offset = -1;
+  foreach (gcl_samples[i]) begin
+    int offset;
+    if (gcl_samples[i].cycle < step.cycle) continue;
+    offset = int'(gcl_samples[i].cycle) - int'(step.cycle);
+    last_offset = offset;
+    if (run_gates.size() == 0 || gcl_samples[i].gates !== run_gates[$]) begin
+      run_gates.push_back(gcl_samples[i].gates);
+      run_from.push_back(offset);
+      run_to.push_back(offset);
+    end else begin
+      run_to[$] = offset;
+    end
+  end
+
+  // State before, then the state in force for good
+  strays = 0;
+  seen = "";
+  foreach (run_gates[r]) begin
+    seen = {seen, $sformatf(" %02h@%0d", run_gates[r], run_from[r])};
+    if (run_gates[r] === in_force) begin
+      if (first < 0) first = run_from[r];
+      continue;
+    end
+    if (run_gates[r] === previous && first < 0) continue;
+    if (strays++ >= 8) continue;
+    if (run_gates[r] === previous)
+      tb_fail($sformatf("%s: gates %02h in cycles %0d to %0d, after the state in force (%02h) had shown",
+                        label, previous, run_from[r], run_to[r], in_force));
+    else
+      tb_fail($sformatf(
+              "%s: gates %02h in cycles %0d to %0d, neither the state before the step (%02h) nor the one in force (%02h)",
+              label,
+              run_gates[r],
+              run_from[r],
+              run_to[r],
+              previous,
+              in_force
+              ));
+  end
+  if (run_gates.size() > 0 && run_gates[$] === in_force) stood = run_from[$];
+  if (stood < 0)
+    tb_fail($sformatf("%s: gates %02h not standing by cycle %0d", label, in_force, last_offset));
+  else if (stood > int'(GclTimingLimit))
+    tb_fail($sformatf("%s: gates %02h standing from cycle %0d after a step past %0d gate changes",
+                      label, in_force, stood, times.size()));
+
+  // Open times from cycle 2 until the state in force stands
+  open_cycles = 0;
+  open_first = -1;
+  open_until = (stood < 0) ? last_offset + 1 : stood;
+  for (int offset = int'(GclTimingLimit); offset < open_until; offset++) begin
+    int unsigned at;
+    at = step.cycle + offset;
+    if (gcl_open_max.exists(at) && gcl_open_max[at] == 0) continue;
+    if (open_first < 0) open_first = offset;
+    open_cycles++;
+  end
+  if (open_cycles > 0)
+    tb_fail($sformatf(
+            "%s: open time %s in cycle %0d, %0d cycles with an open time before gates %02h stood",
+            label,
+            gcl_open_max.exists(step.cycle + open_first) ?
+                $sformatf("%0d ns", gcl_open_max[step.cycle+open_first]) : "not sampled",
+            open_first,
+            open_cycles,
+            in_force
+            ));
+
+  // Schedule after it
+  gcl_wait_until(now_ns() + run_ns);
+  gcl_check_timing(label, gcl_samples[$].ns + 1, now_ns());
+  $display("gcl: %s: time %0d to %0d, %0d gate changes passed, gates %02h first in cycle %0d, standing from cycle %0d, seen%s",
+           label, step.before_ns, step.after_ns, times.size(), in_force, first, stood, seen);
+endtask
+
+// 28 entries of MinIntervalNs and 0xFF. A step from 12 ns before entry j to
+// 20 ns into 0xFF passes 1 to 28 entries. With wide set five entries of 2 to
+// 6 us take steps of 25 to 37 us under a raised threshold, past entries that
+// the walker had not queued.
+task automatic gcl_test_step_ladder_deep(input bit wide);
+  gcl_entry_t main_list[$];
+  longint offsets[$];
+  logic [7:0] landed[$];
+  longint base_ns;
+  longint start_ns;
+  longint jump;
+  longint longest;
+  int unsigned latency;
+  int unsigned threshold;
+  int unsigned trials;
+  int unsigned on_time;
+  int worst;
+  int first;
+  int stood;
+  int late;
+  string mode;
+
+  if (!$value$plusargs("LATENCY=%d", latency)) latency = 0;
+  mode = wide ? "wide" : "deep";
+  worst = 0;
+  trials = 0;
+  on_time = 0;
+
+  if (!wide) begin
+    gcl_list_deep(main_list);
+    gcl_deep_setup(main_list, GclDeepCycleNs, latency, base_ns);
+    for (int passed = 1; passed <= int'(GclDeepEntries); passed++) begin
+      longint due;
+      due = (longint'(GclDeepEntries) + 1 - longint'(passed)) * longint'(MinIntervalNs);
+      jump = longint'(GclDeepEntries * MinIntervalNs) + GclDeepLandNs - due + GclDeepLeadNs;
+      start_ns = gcl_cycle_start_after(base_ns, GclDeepCycleNs,
+                                       now_ns() + longint'(latency) + GclDeepAheadNs);
+      gcl_deep_trial($sformatf("deep_%s_lat%0d_pass%0d", gcl_speed_text(gcl_speed), latency,
+                               passed), start_ns + due, GclDeepLeadNs, jump, passed, 8'hFF,
+                     GclDeepCycleNs, first, stood);
+      late = (stood < 0) ? 99 : stood;
+      if (late > worst) worst = late;
+      if (late <= int'(GclTimingLimit)) on_time++;
+      trials++;
+    end
+  end else begin
+    // Landings in the cycle after next, in entries 0xFF (second), 0x74, 0x00
+    // and 0xFF (first)
+    offsets = '{13_484, 2000, 5500, 9500};
+    landed = '{8'hFF, 8'h74, 8'h00, 8'hFF};
+    longest = 0;
+    foreach (offsets[i]) if (GclWideLeadNs + GclWideCycleNs + offsets[i] > longest)
+      longest = GclWideLeadNs + GclWideCycleNs + offsets[i];
+    if (!$value$plusargs("THRESHOLD=%d", threshold) || longint'(threshold) < longest) begin
+      tb_fail($sformatf("step_ladder_wide: needs +THRESHOLD of at least %0d ns", longest));
+      return;
+    end
+    gcl_list_wide(main_list);
+    gcl_deep_setup(main_list, GclWideCycleNs, latency, base_ns);
+    apb_write(RegStepThreshold, threshold);
+    foreach (offsets[i]) begin
+      jump = GclWideLeadNs + GclWideCycleNs + offsets[i];
+      start_ns = gcl_cycle_start_after(base_ns, GclWideCycleNs,
+                                       now_ns() + longint'(latency) + GclDeepAheadNs);
+      gcl_deep_trial($sformatf("wide_%s_lat%0d_jump%0d", gcl_speed_text(gcl_speed), latency,
+                               jump), start_ns, GclWideLeadNs, jump, -1, landed[i],
+                     GclWideCycleNs, first, stood);
+      late = (stood < 0) ? 99 : stood;
+      if (late > worst) worst = late;
+      if (late <= int'(GclTimingLimit)) on_time++;
+      trials++;
+    end
+  end
+
+  gcl_recording = 1'b0;
+  $display("gcl: step_ladder_%s: %0d steps, %0d with the state in force standing by cycle %0d, latest from cycle %0d",
+           mode, trials, on_time, GclTimingLimit, worst);
+  measure($sformatf("step_ladder_%s_cycles", mode), worst, GclTimingLimit);
+endtask
+
 // Backward steps shortly before an entry
 
 // One step back by back_ns, placed lead cycles before the first cycle whose
@@ -3062,6 +3349,230 @@ task automatic gcl_test_step_back(input bit above, input int first_lead, input i
   $display("gcl: step_back: latest entry %0d cycles after its time", worst);
 endtask
 
+// Backward steps with frames waiting
+
+// Frames of classes 4 to 7 sent while 0x0F is in force
+tb_frame gcl_back_frames[$];
+
+// Tops up each of classes 4 to 7 to per_class frames not yet on the wire
+task automatic gcl_back_queue(input longint from_ns, input int unsigned per_class);
+  int unsigned waiting[8];
+  tb_frame f;
+  gcl_wait_until(from_ns);
+  for (int c = 0; c < 8; c++) waiting[c] = 0;
+  foreach (gcl_back_frames[i]) begin
+    if (gcl_seen_index(gcl_back_frames[i].id) < 0) waiting[gcl_back_frames[i].tc]++;
+  end
+  for (int c = 4; c < 8; c++) begin
+    while (waiting[c] < per_class) begin
+      gcl_send(c, $urandom_range(200, 60), f);
+      gcl_back_frames.push_back(f);
+      waiting[c]++;
+    end
+  end
+endtask
+
+// A frame on the wire at a step, or whose start word came by cycle 4 + W, may
+// meet its closed gate. Unlike gcl_step_excused we do not ask for the gate to
+// have been open before the step, because in the cycle that would have shown
+// 0xF0 the old time base opens classes 4 to 7, and a start decided there by
+// cycle 2 may rightly have used it.
+function automatic bit gcl_back_excused(input wire_frame w);
+  foreach (gcl_steps[i]) begin
+    if (w.end_cycle < gcl_steps[i].cycle) continue;
+    if (w.present_cycle < gcl_steps[i].cycle + gcl_step_fit_cycles(gcl_speed)) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+// Every frame sent, judged against the gates on the time base of its start
+task automatic gcl_back_judge(input string label, output int unsigned excused_count);
+  excused_count = 0;
+  foreach (gcl_back_frames[i]) begin
+    tb_frame f;
+    wire_frame w;
+    int index;
+    int unsigned closed;
+    longint start_ns;
+    longint unsigned remaining;
+    longint unsigned need;
+    f = gcl_back_frames[i];
+    index = gcl_seen_index(f.id);
+    if (index < 0) begin
+      tb_fail($sformatf(
+              "%s: frame %0d (class %0d, %0d bytes) never left", label, f.id, f.tc, f.data.size()));
+      continue;
+    end
+    w = seen[index];
+    closed = gcl_closed_words(w.present_cycle);
+    if (gcl_back_excused(w)) begin
+      excused_count++;
+      if (closed != 0)
+        $display(
+            "gcl: %s: frame %0d of class %0d, start word in cycle %0d after a step, %0d words with its gate closed, excused",
+            label, f.id, f.tc, gcl_since_step(w.present_cycle), closed);
+      continue;
+    end
+
+    start_ns = w.start_ns + longint'(gcl_latency);
+    remaining = gcl_ref.open_remaining(f.tc, start_ns);
+    need = omp_ref_pkg::bytes_ns(64'(omp_ref_pkg::wire_bytes(f.data.size())), gcl_speed);
+    if (closed != 0)
+      tb_fail($sformatf(
+              "%s: frame %0d of class %0d had %0d words on the wire with its gate closed, start word in cycle %0d after a step at time %0d, the schedule has %02h",
+              label,
+              f.id,
+              f.tc,
+              closed,
+              gcl_since_step(
+                  w.present_cycle
+              ),
+              w.start_ns,
+              gcl_ref.gates_at(
+                  start_ns
+              )
+              ));
+    if (remaining + GclStartToleranceNs < need)
+      tb_fail($sformatf(
+              "%s: frame %0d of class %0d (%0d ns on the wire) started at %0d with %0d ns of open time left (gates %02h), start word in cycle %0d after a step",
+              label,
+              f.id,
+              f.tc,
+              need,
+              w.start_ns,
+              remaining,
+              gcl_ref.gates_at(
+                  start_ns
+              ),
+              gcl_since_step(
+                  w.present_cycle
+              )
+              ));
+  end
+endtask
+
+// One gcl_back_trial aimed at the next 0xF0 entry. The 0x0F entry before it
+// lies less than 3 us ahead, so a forked task queues the frames once 0x0F
+// stands.
+task automatic gcl_back_frame_trial(input int lead, input longint back_ns, input bit restart,
+                                    input int unsigned per_class, output int late);
+  longint times[$];
+  bit [7:0] states[$];
+  longint latency;
+  longint entry_ns;
+  int unsigned waiting;
+  gcl_step_t step;
+  string label;
+
+  latency = longint'(gcl_latency);
+  label = $sformatf("back_frames_%s_lat%0d_step%0d_lead%0d", gcl_speed_text(gcl_speed),
+                    gcl_latency, back_ns, lead);
+  late = 0;
+
+  // Next 0xF0 entry
+  gcl_ref.changes_between(now_ns() + latency + 3200, now_ns() + latency + 15_000, times, states);
+  entry_ns = 0;
+  foreach (times[i]) if (entry_ns == 0 && states[i] == 8'hF0) entry_ns = times[i];
+  if (entry_ns == 0) begin
+    tb_fail($sformatf("%s: no 0xF0 entry ahead", label));
+    return;
+  end
+  gcl_wait_until(entry_ns - latency - 5000);
+  gcl_ref.changes_between(now_ns() + latency + 3000, now_ns() + latency + 9000, times, states);
+  if (times.size() == 0 || times[0] != entry_ns)
+    tb_fail($sformatf("%s: the trial would not aim at the 0xF0 entry at %0d", label, entry_ns));
+
+  fork
+    gcl_back_queue(entry_ns - latency - 3000 + 100, per_class);
+  join_none
+  gcl_back_trial(lead, back_ns, restart, late);
+  step = gcl_steps[$];
+
+  // Cycle 0 lies lead cycles before the first cycle whose old time reaches
+  // the entry
+  if (step.before_ns + latency >= entry_ns ||
+      (step.after_ns + back_ns + latency >= entry_ns) != (lead == 0))
+    tb_fail($sformatf(
+            "%s: step from %0d to %0d is not %0d cycles before the entry at %0d",
+            label,
+            step.before_ns,
+            step.after_ns,
+            lead,
+            entry_ns - latency
+            ));
+
+  // Frames taken in time for a decision in cycle 0 and not on the wire before
+  waiting = 0;
+  foreach (gcl_back_frames[i]) begin
+    int index;
+    if (!gcl_back_frames[i].accepted ||
+        gcl_back_frames[i].last_accept_cycle + GclHeadReadyEdges > step.cycle)
+      continue;
+    index = gcl_seen_index(gcl_back_frames[i].id);
+    if (index < 0 || seen[index].present_cycle >= step.cycle) waiting++;
+  end
+  if (waiting == 0) tb_fail($sformatf("%s: no frame of classes 4 to 7 waited at the step", label));
+  $display("gcl: %s: %0d frames waiting at the step", label, waiting);
+endtask
+
+// Two entries of 3000 ns, with frames of classes 4 to 7 waiting while 0x0F
+// stands. Each step back comes first in the cycle that would have shown 0xF0
+// on the old time base, or one cycle before it.
+task automatic gcl_test_step_back_lead0(input bit above);
+  gcl_entry_t main_list[$];
+  gcl_entry_t subs[16][$];
+  longint backs[$];
+  longint cct;
+  longint from_ns;
+  int unsigned latency;
+  int unsigned per_class;
+  int unsigned excused_count;
+  int worst;
+  int late;
+  string label;
+
+  if (!$value$plusargs("LATENCY=%d", latency)) latency = 0;
+  set_time(GclStepEpochNs);
+  gcl_setup(gcl_speed, latency, 8'hFF);
+  gcl_empty_subs(subs);
+  main_list = '{omp_ref_pkg::set_gates(8'h0F, 3000), omp_ref_pkg::set_gates(8'hF0, 3000)};
+  gcl_load(main_list, subs, 6000, 0);
+  gcl_change(gcl_align(now_ns() + 25_000, 1000), cct);
+  gcl_wait_until(cct + 6000);
+
+  // A whole number of cycles back would leave 0xF0 due in cycle 0 on the new
+  // time base too, so the far steps keep clear of it.
+  label = $sformatf("back_frames_%s_lat%0d", gcl_speed_text(gcl_speed), latency);
+  if (above) backs = '{300_500, 301_100, 1_250_000};
+  else backs = '{500, 565, 700, 900};
+  per_class = (gcl_speed == Speed10G) ? 2 : 1;
+  gcl_back_frames.delete();
+  gcl_gate_check_by_test(1'b1);
+  worst = 0;
+  foreach (backs[i]) begin
+    for (int lead = 0; lead <= 1; lead++) begin
+      gcl_back_frame_trial(lead, backs[i], above, per_class, late);
+      if (late > worst) worst = late;
+    end
+  end
+
+  // The schedule runs on and the frames drain
+  gcl_changes.delete();
+  from_ns = now_ns();
+  gcl_recording = 1'b1;
+  gcl_wait_until(from_ns + 2 * 6000);
+  gcl_recording = 1'b0;
+  gcl_check_timing({label, "_after"}, from_ns, now_ns());
+  wait_all_sent(40_000);
+  wait_cycles(64);
+
+  gcl_back_judge(label, excused_count);
+  gcl_check_overrun(label);
+  gcl_gate_check_by_test(1'b0);
+  $display("gcl: %s: %0d frames, %0d excused by a step, latest 0xF0 %0d cycles after its time",
+           label, gcl_back_frames.size(), excused_count, worst);
+endtask
+
 
 task automatic run_gcl_test(input string name, output bit found);
   string stem;
@@ -3102,11 +3613,14 @@ task automatic run_gcl_test(input string name, output bit found);
     "gcl_step_ladder_lat": gcl_test_step_ladder("near");
     "gcl_step_ladder_far": gcl_test_step_ladder("far");
     "gcl_step_ladder_restart": gcl_test_step_ladder("restart");
+    "gcl_step_ladder_deep", "gcl_step_ladder_wide": gcl_test_step_ladder_deep(stem == "gcl_step_ladder_wide");
     "gcl_step_back": gcl_test_step_back(1'b0, 2, 8);
     "gcl_step_back_lat": gcl_test_step_back(1'b0, 2, 8);
     "gcl_step_back_far": gcl_test_step_back(1'b1, 2, 8);
     "gcl_step_back_lead1": gcl_test_step_back(1'b0, 1, 1);
     "gcl_step_back_lead1_far": gcl_test_step_back(1'b1, 1, 1);
+    "gcl_step_back_lead0", "gcl_step_back_lead0_lat", "gcl_step_back_lead0_far":
+      gcl_test_step_back_lead0(stem == "gcl_step_back_lead0_far");
     default: found = 1'b0;
   endcase
 endtask
