@@ -1059,7 +1059,6 @@ module tb_gcl_sched;
   longint    sample_t[$];
   logic [7:0] sample_wire[$];
   int        directed_cases;
-  int        taken_back;
 
   always @(posedge clk) begin
     if (directed) begin
@@ -1142,7 +1141,7 @@ module tb_gcl_sched;
     end
     steps = '{200, 550, 900};
     index = 3;
-    for (int m = 1; m <= 7; m++) begin
+    for (int m = 0; m <= 7; m++) begin
       foreach (steps[s]) begin
         longint wire_ns;
         logic [7:0] old_gates;
@@ -1170,12 +1169,8 @@ module tb_gcl_sched;
                "backward step of %0d ns %0d cycles before an entry, latency %0d: gates %h came %0d cycles from its time",
                steps[s], m, latency, new_gates, seen - due));
         end
-        // A state that left for the wire on the time before the step shows
-        // in the cycle after it and is taken back in the next
         for (int i = from; i < due && i < sample_t.size(); i++) begin
-          if (m == 1 && i == from + 1 && sample_wire[i] === new_gates) begin
-            taken_back++;
-          end else if (sample_wire[i] !== old_gates) begin
+          if (sample_wire[i] !== old_gates) begin
             fail($sformatf("backward step of %0d ns, latency %0d: gates %h %0d cycles early",
                            steps[s], latency, sample_wire[i], due - i));
             break;
@@ -1316,7 +1311,6 @@ module tb_gcl_sched;
     abort_cycle = -1;
     rotate = $urandom_range(2);
     directed_cases = 0;
-    taken_back = 0;
 
     foreach (latencies[i]) begin
       directed_back_step(latencies[i]);
@@ -1326,8 +1320,7 @@ module tb_gcl_sched;
     directed_restart(latencies[rotate], -300_000, 1'b1);
     directed_forward_step(0);
     directed_forward_step(latencies[rotate]);
-    $display("directed: %0d cases, %0d states taken back the cycle after a step", directed_cases,
-             taken_back);
+    $display("directed: %0d cases", directed_cases);
 
     for (int e = 0; e < 12; e++) begin
       run_epoch(EpochNormal, latencies[e%3], speeds[(e+rotate+e/3)%3]);
