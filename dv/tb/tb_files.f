@@ -1,5 +1,6 @@
 +incdir+dv/tb
 +define+OMP_CLS_PROBE
++define+OMP_GATE_PROBE
 dv/tb/omp_ref_pkg.sv
 dv/tb/omp_tb_pkg.sv
 dv/tb/omp_rx_ref_pkg.sv

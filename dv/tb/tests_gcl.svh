@@ -2939,11 +2939,16 @@ task automatic gcl_open_sample_start();
       @(negedge clk);
       if (!gcl_sampling || id != gcl_sampler_id) break;
       largest = 0;
+`ifdef OMP_GATE_PROBE
       for (int c = 0; c < NumClasses; c++) begin
         if ($isunknown(u_dut.gate_view.open_ns[c])) largest = 64'hFFFF_FFFF;
         else if (longint'(u_dut.gate_view.open_ns[c]) > largest)
           largest = longint'(u_dut.gate_view.open_ns[c]);
       end
+`else
+      tb_fail("the gate view probe u_dut.gate_view is not compiled in (OMP_GATE_PROBE)");
+      break;
+`endif
       gcl_open_max[cycle] = largest;
     end
   join_none
