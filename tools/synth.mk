@@ -120,7 +120,7 @@ pnr-tsync: synth-tsync
 GLS_BUILD = $(BUILD)/gls
 GLS_TESTS ?= sys_all_10g
 GLS_ARGS ?=
-GLS_TB_DROP = +define+OMP_CLS_PROBE dv/formal/% dv/tb/omp_cover%
+GLS_TB_DROP = +define+OMP_CLS_PROBE +define+OMP_GATE_PROBE dv/formal/% dv/tb/omp_cover%
 GLS_CELLS = $(wildcard $(ASAP7)/verilog/stdcell/*RVT*.v) $(ASAP7)/verilog/stdcell/empty.v
 GLS_FLAGS = -nospecify rtl/common/omp_pkg.sv $(SYNTH_NETLIST) $(GLS_CELLS)
 gls_sim = $(SIM) $(SIM_FLAGS) $(GLS_FLAGS) -f $(MACRO_F) $(1)
