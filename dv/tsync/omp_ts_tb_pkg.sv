@@ -21,9 +21,10 @@
 //     edge_count[c] (index of the last rising edge and of the cycle it
 //     starts), now_fs(), wait_until_fs(t), wait_us(us)
 //   Resets, at a falling edge: assert_reset(c, core, time),
-//     release_reset(c, core, time, release_cycle). After a release in cycle
-//     m the core is out of reset from cycle m + 2 and the clock's zero edge
-//     is m + 3.
+//     release_reset(c, core, time, release_cycle). A reset that falls in
+//     cycle m holds its part in reset from cycle m + 2, whatever the other
+//     reset does. After a release in cycle m the core is out of reset from
+//     cycle m + 2 and the clock's zero edge is m + 3.
 //   Clocks: clock_model[c].local_at(t) in 2^-32 ns, .time_at_edge(n),
 //     .set_increment(from_edge, increment), local_stamp(c, t) in 2^-16 ns,
 //     local_ns(c, t). ptp_time_o is checked against the model every cycle
@@ -141,6 +142,11 @@ package omp_ts_tb_pkg;
                                                   input int log_interval);
     return {16'd0, 8'(log_interval), 4'd0, 2'(speed), 2'(role)};
   endfunction
+
+  // Both resets are low from time 0 and are first sampled at edge 0, so the
+  // core and the clock unit are in reset from cycle 1 and every output is
+  // unknown in cycle 0.
+  localparam longint PowerUpResetCycle = 1;
 
   // Time units
   localparam longint FsPerNs = 1_000_000;
@@ -984,11 +990,6 @@ package omp_ts_tb_pkg;
       epoch.from_cycle = cycle;
       epoch.zero_edge = -1;
       epochs.push_back(epoch);
-    endfunction
-
-    // With rst_n low as well, a reset on its way starts in this cycle
-    function void reset_at_once(input longint cycle);
-      if (epochs[$].zero_edge < 0 && epochs[$].from_cycle > cycle) epochs[$].from_cycle = cycle;
     endfunction
 
     // The clock unit's first edge out of reset

@@ -64,6 +64,7 @@ module tb_tsync;
   logic [2:0] cfg_ptp_tc[NumCores];
   logic [31:0] cfg_rx_latency[NumCores][NumPorts];
   logic [31:0] cfg_tx_latency[NumCores][NumPorts];
+  bit cfg_latency_written[NumCores][NumPorts];
 
   // Clocks and resets. edge_count is the index of the last rising edge, so
   // after an edge the cycle that it starts has the same index.
@@ -132,7 +133,7 @@ module tb_tsync;
       rst_n[c] = 1'b0;
       time_rst_n[c] = 1'b0;
       edge_count[c] = -1;
-      core_reset_from_cycle[c] = -NeverCycle;
+      core_reset_from_cycle[c] = PowerUpResetCycle;
       core_out_of_reset_cycle[c] = NeverCycle;
       apb_req[c] = '0;
       for (int p = 0; p < NumPorts; p++) begin
@@ -409,29 +410,24 @@ module tb_tsync;
   endfunction
 
   // Resets change at a falling edge, in the cycle that the last rising edge
-  // started. After a release in cycle m the synchronizer's output rises at
-  // edge m + 2, so the core is out of reset from cycle m + 2 on and the
-  // first edge that the clock unit sees out of reset, its zero edge, is
-  // m + 3. Each synchronizer also asserts at edge m + 2 after its reset
-  // alone falls in cycle m, so the core or the clock unit works normally in
-  // cycles m and m + 1. With both resets low the core and the clock unit are
-  // in reset at once.
+  // started. Each reset has its own two-flop synchronizer with no clear, so
+  // after a fall in cycle m its part works normally in cycles m and m + 1
+  // and is in reset from m + 2, also when the other reset is already low or
+  // falls at the same time. After a release in cycle m the core is out of
+  // reset from cycle m + 2 and the first edge that the clock unit sees out
+  // of reset, its zero edge, is m + 3.
   task automatic assert_reset(input int c, input bit core, input bit time_unit);
     longint cycle;
     wait_negedge(c);
     cycle = edge_count[c];
-    if (core) begin
+    if (core && rst_n[c]) begin
       rst_n[c] = 1'b0;
       core_reset_from_cycle[c] = cycle + 2;
       core_out_of_reset_cycle[c] = NeverCycle;
     end
-    if (time_unit) begin
+    if (time_unit && time_rst_n[c]) begin
       time_rst_n[c] = 1'b0;
       clock_model[c].reset_assert(cycle + 2);
-    end
-    if (!rst_n[c] && !time_rst_n[c]) begin
-      if (core_reset_from_cycle[c] > cycle) core_reset_from_cycle[c] = cycle;
-      clock_model[c].reset_at_once(cycle);
     end
   endtask
 
@@ -570,6 +566,13 @@ module tb_tsync;
     apb_write(c, RegPdDelayThresh, 32'd100000);
   endtask
 
+  // Latency registers of a port, as the testbench is about to write them
+  function automatic void set_latency_model(input int c, input int p, input omp_speed_e speed);
+    cfg_rx_latency[c][p] = latency_register(rx_pcs_latency_fs(speed));
+    cfg_tx_latency[c][p] = latency_register(tx_pcs_latency_fs(speed));
+    cfg_latency_written[c][p] = 1'b1;
+  endfunction
+
   task automatic configure_port(input int c, input int p, input omp_ts_role_e role,
                                 input int log_interval);
     logic [47:0] mac;
@@ -578,8 +581,7 @@ module tb_tsync;
     speed = port_speed[c][p];
     apb_write(c, port_addr(p, PortMacHi), {16'd0, mac[47:32]});
     apb_write(c, port_addr(p, PortMacLo), mac[31:0]);
-    cfg_rx_latency[c][p] = latency_register(rx_pcs_latency_fs(speed));
-    cfg_tx_latency[c][p] = latency_register(tx_pcs_latency_fs(speed));
+    set_latency_model(c, p, speed);
     apb_write(c, port_addr(p, PortRxLatency), cfg_rx_latency[c][p]);
     apb_write(c, port_addr(p, PortTxLatency), cfg_tx_latency[c][p]);
     apb_write(c, port_addr(p, PortCtrl), port_ctrl_value(role, speed, log_interval));
@@ -659,7 +661,7 @@ module tb_tsync;
   // the local time while no rate or step has been asked for
   task automatic check_time_output(input int c, input longint cycle);
     omp_time_t expected;
-    if (!ptp_check_on[c]) return;
+    if (!ptp_check_on[c] || cycle < PowerUpResetCycle) return;
     expected = fine_to_time(clock_model[c].time_at_edge(cycle));
     ptp_checks[c]++;
     if (ptp_time[c] !== expected) begin
@@ -716,7 +718,9 @@ module tb_tsync;
   // clock of the edge that transferred its first data byte, the phase driven
   // with that word and the latency register. Checked here against the true
   // local time at the medium, so the models themselves are held to the
-  // target. Frames near a clock reset are left out.
+  // target. Frames near a clock reset are left out, and so are those of a
+  // port whose latency registers the testbench has not yet written (in the
+  // background traffic at bring-up, for example).
   function automatic void spec_stamp(input ts_frame frame);
     int c;
     longint edge_index;
@@ -726,6 +730,7 @@ module tb_tsync;
     c = frame.core;
     frame.spec_valid = 1'b0;
     if (frame.bytes.size() == 0 || frame.data_lane != 0) return;
+    if (!cfg_latency_written[c][frame.port]) return;
     edge_index = frame.data_cycle + 1;
     if (!clock_model[c].running() || edge_index < clock_model[c].zero_edge() + 16) return;
     if (clock_model[c].edge_at(frame.medium_fs) < clock_model[c].zero_edge() + 16) return;
@@ -760,7 +765,7 @@ module tb_tsync;
     omp_fab_tx_req_t word;
     int unsigned count;
     word = msg_req[c][p];
-    if (core_in_reset(c, cycle)) return;
+    if (cycle < PowerUpResetCycle || core_in_reset(c, cycle)) return;
 
     if (word.valid !== 1'b1) begin
       if (msg_offer_pending[c][p]) begin

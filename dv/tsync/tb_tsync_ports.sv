@@ -138,6 +138,7 @@ module tb_tsync_ports;
   ts_frame msg_log[NumCores][CorePorts][$];
   logic [31:0] cfg_rx_latency[NumCores][CorePorts];
   logic [31:0] cfg_tx_latency[NumCores][CorePorts];
+  bit cfg_latency_written[NumCores][CorePorts];
   real spec_worst_ns;
   int unsigned spec_checks;
 
@@ -622,7 +623,8 @@ module tb_tsync_ports;
     end
   endtask
 
-  // Stamp by the formula, held against the true local time at the medium
+  // Stamp by the formula, held against the true local time at the medium.
+  // A port whose latency registers are not yet written is left out.
   function automatic void spec_stamp(input ts_frame frame);
     int c;
     longint edge_index;
@@ -633,6 +635,7 @@ module tb_tsync_ports;
     c = frame.core;
     frame.spec_valid = 1'b0;
     if (frame.bytes.size() == 0 || frame.data_lane != 0) return;
+    if (!cfg_latency_written[c][frame.port]) return;
     edge_index = frame.data_cycle + 1;
     if (edge_index < clock_model[c].zero_edge() + 16) return;
     phase = longint'(phase_value(clock_model[c].edge_fs(edge_index) - frame.ref_fs));
@@ -665,6 +668,7 @@ module tb_tsync_ports;
     omp_fab_tx_req_t word;
     int unsigned count;
     word = msg_req[c][p];
+    if (cycle < PowerUpResetCycle) return;
     if (word.valid !== 1'b1 || model_msg_ready[c][p] !== 1'b1) return;
     if (word.first) begin
       if (msg_current[c][p] != null) msg_error(c, p, "first word inside an unfinished frame");

@@ -282,8 +282,7 @@ task automatic err_port_setup(input int c, input int p, input omp_ts_role_e role
   speed = port_speed[c][p];
   apb_write(c, port_addr(p, PortMacHi), {16'd0, mac[47:32]});
   apb_write(c, port_addr(p, PortMacLo), mac[31:0]);
-  cfg_rx_latency[c][p] = latency_register(rx_pcs_latency_fs(speed));
-  cfg_tx_latency[c][p] = latency_register(tx_pcs_latency_fs(speed));
+  set_latency_model(c, p, speed);
   apb_write(c, port_addr(p, PortRxLatency), cfg_rx_latency[c][p]);
   apb_write(c, port_addr(p, PortTxLatency), cfg_tx_latency[c][p]);
   err_rx_latency[c][p] = cfg_rx_latency[c][p];
@@ -307,8 +306,7 @@ task automatic err_configure_core(input int c);
   // A linked port left Disabled still has the latencies of its PCS
   for (int p = 0; p < NumPorts; p++) begin
     if (!err_linked[c][p] || err_active[c][p]) continue;
-    cfg_rx_latency[c][p] = latency_register(rx_pcs_latency_fs(port_speed[c][p]));
-    cfg_tx_latency[c][p] = latency_register(tx_pcs_latency_fs(port_speed[c][p]));
+    set_latency_model(c, p, port_speed[c][p]);
     apb_write(c, port_addr(p, PortRxLatency), cfg_rx_latency[c][p]);
     apb_write(c, port_addr(p, PortTxLatency), cfg_tx_latency[c][p]);
   end
@@ -2376,8 +2374,7 @@ task automatic err_switch_link(input int l, input omp_speed_e speed, output long
     tx_decoder[c[side]][p[side]].medium_offset_fs = tx_pcs_latency_fs(speed);
     rx_decoder[c[side]][p[side]].medium_offset_fs = -rx_pcs_latency_fs(speed);
     rx_word_fs[c[side]][p[side]] = word_fs(speed);
-    cfg_rx_latency[c[side]][p[side]] = latency_register(rx_pcs_latency_fs(speed));
-    cfg_tx_latency[c[side]][p[side]] = latency_register(tx_pcs_latency_fs(speed));
+    set_latency_model(c[side], p[side], speed);
   end
   for (int dir = 0; dir < 2; dir++) begin
     ts_stream source;

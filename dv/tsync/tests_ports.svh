@@ -143,6 +143,7 @@ task automatic configure_core_port(input int c, input int p, input omp_ts_role_e
   mac = port_mac(c, p);
   cfg_rx_latency[c][p] = latency_register(rx_pcs_latency_fs(speed));
   cfg_tx_latency[c][p] = latency_register(tx_pcs_latency_fs(speed));
+  cfg_latency_written[c][p] = 1'b1;
   apb_write(c, port_addr(p, PortMacHi), {16'd0, mac[47:32]});
   apb_write(c, port_addr(p, PortMacLo), mac[31:0]);
   apb_write(c, port_addr(p, PortRxLatency), cfg_rx_latency[c][p]);

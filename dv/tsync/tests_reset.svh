@@ -1,7 +1,9 @@
 // Reset tests
 task automatic run_reset_test(input string name, output bit found);
   found = 1'b1;
-  if (test_name_is(name, "ts_reset_core_sync")) reset_core_sync_test();
+  if (test_name_is(name, "ts_reset_time_in_core_reset")) reset_time_in_core_test();
+  else if (test_name_is(name, "ts_reset_core_in_time_reset")) reset_core_in_time_test();
+  else if (test_name_is(name, "ts_reset_core_sync")) reset_core_sync_test();
   else if (test_name_is(name, "ts_reset_inc_race")) reset_inc_race_test(1'b0);
   else if (test_name_is(name, "ts_reset_trim_race")) reset_inc_race_test(1'b1);
   else if (test_name_is(name, "ts_reset_step_race")) reset_step_race_test();
@@ -405,11 +407,32 @@ task automatic reset_first_access_test();
     if (i % 2 == 1 && !slverr) check_capture(c, captured_edge);
   end
 
-  // Both at once: the core's reset decides the first cycle
+  // Both at once. Each reset is taken in on its own, so with both falling in
+  // cycle m the clock unit counts on in m and m + 1 and reads zero from
+  // m + 2, and the core's release decides the first access.
   for (int c = 0; c < num_cores; c++) begin
+    longint fall_cycle;
+    omp_time_t time_next;
+    omp_time_t time_after;
     assert_reset(c, 1'b1, 1'b1);
-    wait_cycles(c, $urandom_range(1, 12));
-    release_reset(c, 1'b1, 1'b1, release_cycle);
+    fall_cycle = edge_count[c];
+    fork
+      begin
+        wait_cycles(c, $urandom_range(1, 12));
+        release_reset(c, 1'b1, 1'b1, release_cycle);
+      end
+      begin
+        wait_until_edge(c, fall_cycle + 1);
+        #0.001;
+        time_next = ptp_time[c];
+        wait_until_edge(c, fall_cycle + 2);
+        #0.001;
+        time_after = ptp_time[c];
+      end
+    join
+    tb_check(time_next !== '0 && time_after === '0, $sformatf(
+             "core %0d: both resets fell in cycle %0d, ptp_time_o %0d.%09d in m + 1 and %0d.%09d in m + 2, expected counting then zero",
+             c, fall_cycle, time_next.sec, time_next.ns, time_after.sec, time_after.ns));
     first_access_after_core_reset(c, release_cycle, RegSetNs);
     capture_now(c);
     reconfigure(c);
@@ -1301,4 +1324,294 @@ task automatic reset_step_race_test();
     regs_set_grandmaster(c, 1'b1);
     race_expect_rate(c, LocalIncReset, what);
   end
+endtask
+
+// One reset falling late in a cycle while the other is already low
+bit nested_watch_on;
+longint nested_rise_fs;
+int unsigned nested_changes;
+int unsigned nested_moves;
+
+task automatic nested_wait_output(input int c);
+  case (c)
+    0: @(ptp_time[0] or apb_rsp[0] or msg_req[0] or irq[0]);
+    1: @(ptp_time[1] or apb_rsp[1] or msg_req[1] or irq[1]);
+    default: @(ptp_time[2] or apb_rsp[2] or msg_req[2] or irq[2]);
+  endcase
+endtask
+
+task automatic nested_watch_edges(input int c);
+  while (nested_watch_on) begin
+    wait_edge(c);
+    nested_rise_fs = now_fs();
+  end
+endtask
+
+// Every change of ptp_time_o, apb_rsp_o, msg_req_o or irq_o must fall on the
+// time step of a rising edge of clk
+task automatic nested_watch_outputs(input int c);
+  omp_time_t time_before;
+  omp_apb_rsp_t apb_before;
+  omp_fab_tx_req_t [NumPorts-1:0] msg_before;
+  logic irq_before;
+  time_before = ptp_time[c];
+  apb_before = apb_rsp[c];
+  msg_before = msg_req[c];
+  irq_before = irq[c];
+  while (nested_watch_on) begin
+    nested_wait_output(c);
+    nested_changes++;
+    if (now_fs() != nested_rise_fs) begin
+      string what;
+      what = "";
+      if (ptp_time[c] !== time_before) begin
+        what = {what, $sformatf(" ptp_time_o went from %0d.%09d to %0d.%09d", time_before.sec,
+                                time_before.ns, ptp_time[c].sec, ptp_time[c].ns)};
+      end
+      if (apb_rsp[c] !== apb_before) begin
+        what = {what, $sformatf(" apb_rsp_o went from %h to %h", apb_before, apb_rsp[c])};
+      end
+      for (int p = 0; p < NumPorts; p++) begin
+        if (msg_req[c][p] !== msg_before[p]) begin
+          what = {what, $sformatf(" msg_req_o[%0d].valid went from %b to %b (word %h to %h)", p,
+                                  msg_before[p].valid, msg_req[c][p].valid, msg_before[p],
+                                  msg_req[c][p])};
+        end
+      end
+      if (irq[c] !== irq_before) what = {what, $sformatf(" irq_o went from %b to %b", irq_before, irq[c])};
+      nested_moves++;
+      if (nested_moves <= ReportLimit) begin
+        tb_fail($sformatf("core %0d cycle %0d:%s between edges, %0.3f ns after edge %0d", c,
+                          edge_count[c], what, real'(now_fs() - nested_rise_fs) / 1.0e6,
+                          edge_count[c]));
+      end
+    end
+    time_before = ptp_time[c];
+    apb_before = apb_rsp[c];
+    msg_before = msg_req[c];
+    irq_before = irq[c];
+  end
+endtask
+
+task automatic nested_watch_start(input int c);
+  nested_watch_on = 1'b1;
+  nested_rise_fs = clock_model[c].edge_fs(edge_count[c]);
+  fork
+    nested_watch_edges(c);
+    nested_watch_outputs(c);
+  join_none
+endtask
+
+task automatic nested_watch_stop(input int c, input int unsigned least_changes);
+  nested_watch_on = 1'b0;
+  wait_cycles(c, 2);
+  $display("outputs of core %0d: %0d changes watched, %0d between edges", c, nested_changes,
+           nested_moves);
+  tb_check(nested_changes >= least_changes && nested_moves == 0, $sformatf(
+           "outputs of core %0d: %0d changes, %0d between edges", c, nested_changes, nested_moves));
+endtask
+
+// rst_n falls at the falling edge of cycle k and time_rst_n falls at a
+// fraction of cycle m = k + hold. ptp_time_o counts on in cycles m and m + 1,
+// reads zero from m + 2 and counts from zero again once both are released.
+task automatic nested_time_round(input int c, input int unsigned hold, input real fraction);
+  longint core_cycle;
+  longint fall_cycle;
+  longint release_cycle;
+  longint first_zero;
+  longint due_zero;
+  longint zero_edge;
+  int unsigned wrong;
+  string what;
+
+  what = $sformatf("time_rst_n falling %0.0f%% into cycle m, %0d cycles after rst_n",
+                   fraction * 100.0, hold);
+  assert_reset(c, 1'b1, 1'b0);
+  core_cycle = edge_count[c];
+  wait_until_edge(c, core_cycle + hold);
+  fall_cycle = edge_count[c];
+  #(fraction * real'(clock_model[c].period_fs) / 1.0e6);
+  time_rst_n[c] = 1'b0;
+  due_zero = fall_cycle + 2;
+  clock_model[c].reset_assert(due_zero);
+
+  wait_until_edge(c, fall_cycle + $urandom_range(4, 24));
+  release_reset(c, 1'b1, 1'b1, release_cycle);
+  zero_edge = release_cycle + 3;
+  wait_out_of_reset(c);
+  wait_until_edge(c, zero_edge + 201);
+  $display("%s: rst_n low from cycle %0d, time_rst_n from cycle %0d, both released in cycle %0d", what,
+           core_cycle, fall_cycle, release_cycle);
+
+  // Counting through the core's reset up to the first cycle at zero
+  first_zero = -1;
+  wrong = 0;
+  for (longint n = core_cycle - 20; n <= release_cycle; n++) begin
+    omp_time_t expected;
+    if (edge_samples[n] == '0) begin
+      first_zero = n;
+      break;
+    end
+    expected = fine_to_time(clock_model[c].time_at_edge(n));
+    tb_check_count++;
+    if (edge_samples[n] !== expected && wrong++ < 4) begin
+      tb_fail($sformatf("%s: ptp_time_o %0d.%09d in cycle %0d, expected %0d.%09d", what,
+                        edge_samples[n].sec, edge_samples[n].ns, n, expected.sec, expected.ns));
+    end
+  end
+  tb_check(first_zero == due_zero, $sformatf(
+           "%s: ptp_time_o first reads zero in cycle %0d, expected m + 2 = %0d", what, first_zero,
+           due_zero));
+
+  // Zero, then from zero again at the reset increment
+  for (longint n = due_zero; n <= zero_edge + 200; n++) begin
+    omp_time_t expected;
+    expected = fine_to_time(clock_model[c].time_at_edge(n));
+    tb_check_count++;
+    if (edge_samples[n] !== expected && wrong++ < 4) begin
+      tb_fail($sformatf("%s: ptp_time_o %0d.%09d in cycle %0d, expected %0d.%09d (both released in cycle %0d)",
+                        what, edge_samples[n].sec, edge_samples[n].ns, n, expected.sec,
+                        expected.ns, release_cycle));
+    end
+  end
+  capture_now(c);
+  reg_expect(c, RegLocalIncNs, {28'd0, LocalIncReset[35:32]}, {"LOCAL_INC_NS after ", what});
+endtask
+
+// One core, both resets long released and the clock running. rst_n is held
+// 2 to 30 cycles before time_rst_n falls 80% to 95% into a cycle.
+task automatic reset_time_in_core_test();
+  int c;
+  int unsigned holds[$];
+  real fractions[$];
+
+  if (!$test$plusargs("CORES=")) num_cores = 1;
+  c = 0;
+  ptp_check_on[c] = 1'b0;
+  harness_start();
+  edge_watch_on = 1'b1;
+  fork
+    edge_watch(c);
+  join_none
+  nested_watch_start(c);
+
+  holds = '{2, 3, 4, 5, 7, 10, 14, 19, 24, 30};
+  fractions = '{0.95, 0.80, 0.90, 0.85, 0.93, 0.83, 0.88, 0.91};
+  holds.push_back($urandom_range(2, 30));
+  repeat (3) fractions.push_back(real'($urandom_range(80, 95)) / 100.0);
+  holds.shuffle();
+  foreach (holds[i]) begin
+    wait_cycles(c, $urandom_range(200, 400));
+    nested_time_round(c, holds[i], fractions[i % fractions.size()]);
+  end
+
+  edge_watch_on = 1'b0;
+  nested_watch_stop(c, 2000);
+  $display("ptp_time_o between edges: %0d cycles watched, %0d moved", edge_watch_cycles, edge_watch_moves);
+  tb_check(edge_watch_cycles > 2000 && edge_watch_moves == 0, "ptp_time_o between edges");
+endtask
+
+// Waits for a condition on a core's outputs, up to a time
+task automatic nested_wait_irq(input int c, input longint timeout_fs);
+  while (irq[c] !== 1'b1 && now_fs() < timeout_fs) wait_edge(c);
+endtask
+
+task automatic nested_wait_valid(input int c, input int p, input longint timeout_fs);
+  while (msg_req[c][p].valid !== 1'b1 && now_fs() < timeout_fs) wait_edge(c);
+endtask
+
+// time_rst_n falls at the falling edge of cycle k and rst_n at a fraction
+// of cycle m = k + hold. irq_o is high from an asCapable change with
+// IRQ_ENABLE set, and a stalled port holds msg_req_o valid, so both must hold
+// through cycles m and m + 1 and clear at edge m + 2.
+task automatic nested_core_round(input int c, input int p, input int unsigned hold,
+                                 input real fraction);
+  longint time_cycle;
+  longint fall_cycle;
+  longint release_cycle;
+  longint interval_fs;
+  logic [31:0] rdata;
+  logic slverr;
+  string what;
+
+  what = $sformatf("rst_n falling %0d%% into cycle m, %0d cycles after time_rst_n",
+                   int'(fraction * 100.0), hold);
+  interval_fs = pdelay_interval_fs(ResetLogInterval);
+
+  // Outputs away from their reset values
+  apb_write(c, RegIrqEnable, 32'((1 << NumPorts) - 1));
+  nested_wait_irq(c, now_fs() + 8 * interval_fs);
+  tb_check(irq[c] === 1'b1, $sformatf("%s: irq_o never rose with IRQ_ENABLE set", what));
+  msg_stall[c][p] = 1'b1;
+  nested_wait_valid(c, p, now_fs() + 3 * interval_fs);
+  tb_check(msg_req[c][p].valid === 1'b1, $sformatf(
+           "%s: port %0d offered no message word while stalled", what, p));
+  apb_read(c, RegId, rdata, slverr);
+
+  assert_reset(c, 1'b0, 1'b1);
+  time_cycle = edge_count[c];
+  wait_until_edge(c, time_cycle + hold);
+  fall_cycle = edge_count[c];
+  #(fraction * real'(clock_model[c].period_fs) / 1.0e6);
+  tb_check(irq[c] === 1'b1 && msg_req[c][p].valid === 1'b1, $sformatf(
+           "%s: irq_o %b and port %0d valid %b as rst_n falls, expected both high", what, irq[c], p,
+           msg_req[c][p].valid));
+  $display("%s: apb_rsp_o %h, irq_o %b, port %0d valid %b as rst_n falls", what, apb_rsp[c], irq[c],
+           p, msg_req[c][p].valid);
+  rst_n[c] = 1'b0;
+  core_reset_from_cycle[c] = fall_cycle + 2;
+  core_out_of_reset_cycle[c] = NeverCycle;
+
+  // Normal in m + 1, in reset from m + 2
+  wait_until_edge(c, fall_cycle + 1);
+  #0.001;
+  tb_check(irq[c] === 1'b1 && msg_req[c][p].valid === 1'b1, $sformatf(
+           "%s: irq_o %b and port %0d valid %b in cycle m + 1, expected both high", what, irq[c], p,
+           msg_req[c][p].valid));
+  wait_until_edge(c, fall_cycle + 2);
+  #0.001;
+  tb_check(irq[c] === 1'b0 && msg_req[c][p].valid === 1'b0 && apb_rsp[c].pready === 1'b0, $sformatf(
+           "%s: irq_o %b, port %0d valid %b and PREADY %b in cycle m + 2, expected all low", what,
+           irq[c], p, msg_req[c][p].valid, apb_rsp[c].pready));
+
+  wait_cycles(c, $urandom_range(3, 20));
+  msg_stall[c][p] = 1'b0;
+  release_reset(c, 1'b1, 1'b1, release_cycle);
+  $display("%s: time_rst_n low from cycle %0d, rst_n from cycle %0d, both released in cycle %0d", what,
+           time_cycle, fall_cycle, release_cycle);
+  first_access_after_core_reset(c, release_cycle, RegSetNs);
+  reg_expect(c, RegIrqEnable, 32'd0, {"IRQ_ENABLE after ", what});
+  capture_now(c);
+  reconfigure(c);
+endtask
+
+// Two cores running peer delay. Core 0 goes through several rounds with its
+// clock unit in reset for 2 to 30 cycles before rst_n falls 80% to 95% into
+// a cycle.
+task automatic reset_core_in_time_test();
+  int c;
+  int unsigned holds[$];
+  real fractions[$];
+  longint interval_fs;
+
+  c = 0;
+  interval_fs = pdelay_interval_fs(ResetLogInterval);
+  reset_bring_up();
+  wait_us(3.0 * real'(interval_fs) / 1.0e9);
+  nested_watch_start(c);
+
+  holds = '{2, 6, 13, 30};
+  holds.push_back($urandom_range(2, 30));
+  holds.shuffle();
+  fractions = '{0.95, 0.80, 0.90};
+  repeat (2) fractions.push_back(real'($urandom_range(80, 95)) / 100.0);
+  foreach (holds[i]) nested_core_round(c, i % NumPorts, holds[i], fractions[i]);
+
+  wait_us(4.0 * real'(interval_fs) / 1.0e9);
+  for (int p = 0; p < NumPorts; p++) begin
+    tb_check(own_follow_ups(c, p, now_fs() - 3 * interval_fs) != 0, $sformatf(
+             "port %0d: no follow-up to its own requests after the last round", p));
+  end
+  nested_watch_stop(c, 1000);
+  tb_check(ptp_checks[c] != 0 && ptp_errors[c] == 0, "ptp_time_o of the reset core");
 endtask
