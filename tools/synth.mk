@@ -277,14 +277,14 @@ TS_NETLIST = $(TS_SYN_BUILD)/$(TS_SYNTH_TOP)/$(TS_SYNTH_TOP).v
 $(TS_NETLIST): $(shell cat $(TS_RTL_F)) $(TS_RTL_F) $(TS_SYNTH_SDC) tools/synth.tcl
 	$(MAKE) --no-print-directory synth-tsync
 
-# Equivalence in the port's two links, with both resets held. The core's
-# reset on rst_n asserts on the clock: its synchronizer samples rst_n and is
-# cleared by rst_n or time_rst_n. eqcheck's controls: plain accepts a clear
-# only from one input or from a synchronizer that lets go once, and refuses
-# it (exit 3), so the first link runs with control_rule: off alone.
+# Equivalence in the port's two links, with both resets held. Each of the
+# core's resets reaches its registers through a synchronizer flop with no
+# clear of its own, which has no partner in the reference, so the control
+# rule is off and controls: plain shows where every clear comes from, as in
+# the port's job.
 TS_EQ_VARS = PNR_TOP=$(TS_SYNTH_TOP) EQ_RTL_F=$(TS_RTL_F) EQ_MACRO_F=/dev/null \
   EQ_STAGES=$(TS_SYN_BUILD)/$(TS_SYNTH_TOP)/stages EQ_RESET="rst_n time_rst_n" \
-  EQ_SYNTH_NETLIST=$(TS_NETLIST) EQ_ROUTED=$(TS_PNR_RESULTS)/6_final.v EQ_KEYS=control_rule=off
+  EQ_SYNTH_NETLIST=$(TS_NETLIST) EQ_ROUTED=$(TS_PNR_RESULTS)/6_final.v EQ_KEYS="control_rule=off controls=plain"
 
 .PHONY: equiv-tsync equiv-tsync-synth equiv-tsync-routed gls-tsync reset-x-tsync
 equiv-tsync:
