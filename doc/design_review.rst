@@ -614,10 +614,11 @@ test or run that covers it. The tests are in ``dv/tests/tsync`` and
        request between edges, so the clock unit could take partly cleared
        bits or go metastable and every port's time moved
      - serious
-     - The core reset is asserted on the clock through two flops, which are
-       cleared at once only while ``time_rst_n`` is low too
+     - The core reset is asserted on the clock through two flops without a
+       clear of their own, also while ``time_rst_n`` is low
      - ``tsync/reset_edge.sby`` (asynchronous resets between edges, planted
-       bug P10), ``tsync/reset.sby``, the core's reset tests
+       bug P10), ``tsync/reset.sby``, the core's reset tests,
+       ``ts_reset_core_in_time_reset``
    * - The time bus and the transmit taps gave the route across the chip and
        the skew between the core and the ports no share of the cycle, and
        ``ptp_time_o`` carried the load of one light input
@@ -645,28 +646,34 @@ test or run that covers it. The tests are in ``dv/tests/tsync`` and
    * - ``time_rst_n`` alone cleared ``ptp_time_o`` and the clock unit between
        two clock edges, which every port samples
      - serious
-     - ``time_rst_n`` alone is taken in on the clock as ``rst_n`` is, and
-       both low together still clear at once
+     - ``time_rst_n`` is taken in on the clock as ``rst_n`` is, whatever the
+       other reset does, so at power-up the core enters reset at the second
+       edge
      - ``ts_reset_time_edge``, ``ts_reset_time_edge_eight``,
+       ``ts_reset_time_in_core_reset``, ``ts_reset_time_in_core_reset_eight``,
        ``tsync/reset_edge.sby`` (planted bugs P10 and P11)
    * - A small forward step over several queued entries showed the state in
        force only in cycle *k* + 1, one passed entry a cycle
      - serious
-     - Superseded entries are applied without being shown, so the state in
-       force reaches ``tx_gate_state_o`` by cycle 2 when it is among the
-       eight prefetched entries. Entries that the walker had not queued still
-       come at its pace (a known issue)
+     - Superseded entries are applied without being shown, and the 33
+       prefetched entries hold every entry that a step below the reset
+       threshold can pass, so the state in force reaches
+       ``tx_gate_state_o`` in cycle 2. Entries that the walker had not queued,
+       which only a raised threshold lets a step pass, still come at its
+       pace (a known issue)
      - ``gcl_step_ladder_10g``, ``gcl_step_ladder_lat_10g``,
        ``gcl_step_ladder_lat_1g``, ``gcl_step_ladder_restart_10g``,
-       ``unit-gcl_sched``
+       ``gcl_step_ladder_deep_10g``, ``gcl_step_ladder_deep_1g``,
+       ``gcl_step_ladder_wide_10g`` (known), ``unit-gcl_sched``
    * - A backward step in the last cycles before an entry put the entry on
        the wire up to the step size early
      - serious
-     - Every state carries its wire time and after a step waits for it in
-       the lead stage, a restart drops the states not yet on the wire, and a
-       state that left on the old time base is taken back the cycle after.
-       That one-cycle show is the one exception (a known issue)
-     - ``gcl_step_back_*``, ``unit-gcl_sched`` (directed backward steps)
+     - Every state carries its wire time, and the wire takes a state only on
+       a sample that has reached it, so it changes two cycles after its time
+       and never before, however a step falls. A restart drops the states
+       not yet on the wire
+     - ``gcl_step_back_*`` (``gcl_step_back_lead0_*`` with frames waiting),
+       ``unit-gcl_sched`` (directed backward steps)
    * - A tagged frame with a stated ``len`` of 2042 to 2047 got a length that
        wrapped past 2047, so a full queue counted it as ``DROP_ROOM``
      - minor

@@ -482,32 +482,39 @@ showed one at once or applied one without showing it, if that is later. With
 ``GATE_ENABLED`` clear the open times keep their all-ones value.
 
 After a backward step the states that the scheduler had already taken from
-the queue wait in order until the new time reaches them, so every entry
-changes ``tx_gate_state_o`` at its time on the new time base, with the one
-exception that "Apply timing" gives.
+the queue wait in order until the new time reaches them. Since the wire takes
+a state only on a sample that has reached its time (see "Apply timing"),
+every entry changes ``tx_gate_state_o`` at its time on the new time base,
+also when the step comes in the cycle in which the entry would have shown on
+the old one. While a state waits, the view is ahead of the wire and every
+open time reads 0, so after a step of 900 ns back no frame starts for about
+480 cycles.
 
 A forward step passes the entries whose time now lies behind
 ``ptp_time_i``. An entry whose successor is due as well has no time left on
 the new time base, so only the state in force is shown. The scheduler holds
-the next eight entries of the queue in flops.
+the next 33 entries of the queue in flops, which is every entry that a step
+just below the reset value of ``STEP_THRESHOLD`` can pass at the shortest
+interval of 32 ns, and the one after it.
 
-* When the state in force and the entry after it are among those eight, the
-  state in force reaches ``tx_gate_state_o`` by cycle 2. A state that was on
-  its way to the wire counts as a passed entry. For example, a step over
-  seven entries of 100 ns shows the seventh in cycle 2.
-* When the state in force lies *n* entries past those held at the step, the
+* When the state in force and the entry after it are among those held, the
+  state in force reaches ``tx_gate_state_o`` in cycle 2. A state that was on
+  its way to the wire counts as a passed entry. For example, a step over 28
+  entries of 32 ns shows the state after them in cycle 2.
+* When a raised ``STEP_THRESHOLD`` lets a step pass more queued entries, and
+  the state in force lies *n* entries past those held at the step, the
   passed entries are read from the queue one a cycle and applied without
   being shown, and the state in force reaches ``tx_gate_state_o`` by cycle
-  *n* + 10. For example, a state in force seven entries past the eight came
-  in cycle 12.
-* Entries that the walker had not yet queued when the step passed them come
-  at the walker's pace, and each is shown as it arrives, also when its
-  successor is due. The first of them reaches ``tx_gate_state_o`` in cycle
-  15, also when queued entries came before it, and each further one two
-  cycles after the one before. This needs a step larger than the queue's
-  horizon, so a raised ``STEP_THRESHOLD``.
+  *n* + 10.
+* Entries that the walker had not yet queued when the step passed them are
+  not in the scheduler, so no design can show the state in force among them
+  by cycle 2. They come at the walker's pace, and each is shown as it
+  arrives, also when its successor is due. The first of them reaches
+  ``tx_gate_state_o`` in cycle 14, also when queued entries came before it,
+  and each further one two cycles after the one before. This needs a step
+  larger than the queue's horizon, so a raised ``STEP_THRESHOLD``.
 * While a config change cuts the queue at a cycle start, no entry is read,
-  so a state in force beyond the eight waits until the cut is done.
+  so a state in force beyond those held waits until the cut is done.
 
 Frames on the wire at a step are covered in the interface chapter (XGMII
 transmit).
@@ -582,29 +589,29 @@ it, because the walker judges CCT at its head.
 Apply timing
 ^^^^^^^^^^^^
 
-An entry scheduled at time *S* changes ``tx_gate_state_o`` at the first cycle
-whose ``ptp_time_i`` is at or after *S* − ``EGRESS_LATENCY``, or at most two
-cycles later. The same holds for hold and release inside the block, across
-config changes and after a backward time step. Entries passed by a forward
-step follow the rule of "Time steps".
+An entry scheduled at time *S* changes ``tx_gate_state_o`` two cycles after
+the first cycle whose ``ptp_time_i`` is at or after *S* − ``EGRESS_LATENCY``.
+That is the latest that the requirements allow, and it is the earliest at
+which the change can rest on a sample that has really reached the entry: the
+port registers ``ptp_time_i``, the scheduler compares the registered sample
+with the entry's time, and the wire register that drives
+``tx_gate_state_o`` loads the state at the next edge. So no time step can
+make a change early, however it falls. The same holds across config changes
+and after a backward time step. Entries passed by a forward step follow the
+rule of "Time steps".
 
-The scheduler sees ``ptp_time_i`` one cycle after the port does, and in even
-time a state leaves for the wire one cycle before it shows. So when a
-backward step first shows in the cycle before an entry's change (cycle 0 in
-"Time steps"), that change has left on the old time base. It shows on
-``tx_gate_state_o`` in cycle 1 for that one cycle, the gates go back to the
-state before it in cycle 2, and the entry changes them again at its time on
-the new time base. For example, with entries 0x0F and 0xF0 and a step of
-900 ns back in the cycle before 0xF0 is due, the gates show 0xF0 in cycle 1,
-0x0F from cycle 2, and 0xF0 again about 480 cycles later.
-
-Internally the apply stage compares event times with ``ptp_time_i`` plus the
-egress latency plus 15 ns (eight cycles, rounded down). Events that fall due
-together in even time are applied and shown one per cycle in order, never
-merged or reordered. Each state then passes a view stage and a lead stage on
-its way to the wire. During a catch-up the lead stage lets a state go only
-once ``ptp_time_i`` has reached its wire time less 3 ns, the whole ns by
-which the port's time leads the scheduler's when the state shows.
+Selection works ahead of the wire, so the scheduler also keeps a view of the
+gates, which it applies on a prediction. The apply stage compares event times
+with ``ptp_time_i`` plus the egress latency plus 11 ns (six cycles, rounded
+down), so the view and the hold request change in the first cycle whose
+``ptp_time_i`` reaches the entry or one cycle later, and the view leads the
+wire by one or two cycles. A frame that selection starts on an opening
+gate therefore never reaches the wire before ``tx_gate_state_o`` opens. The
+open times count to the gate's close on the wire, two cycles after its time.
+Events are applied to the view one per cycle in order. On the wire the
+latest state whose time has been reached is shown, so an event whose
+successor is due in the same cycle, which only a piece of an entry cut by a
+cycle end a few ns long can give, is passed over there.
 
 Open time
 ^^^^^^^^^

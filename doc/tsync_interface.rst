@@ -207,10 +207,11 @@ cycle *m*, the core works normally in cycles *m* and *m* + 1 and is in reset
 from cycle *m* + 2. If ``time_rst_n`` falls in cycle *m*, the clock unit
 works normally in cycles *m* and *m* + 1 and is in reset from cycle *m* + 2
 in the same way. When a reset falls close to edge *m* + 1 it may take effect
-a cycle later. A pulse on either reset must span two rising edges. While both
-are low, the core and the clock unit are reset at once, as at power-up. Note
-that ``time_rst_n`` falling while ``rst_n`` is already low therefore clears
-``ptp_time_o`` between two edges. Each reset is released inside the core two
+a cycle later. This holds whatever the other reset is doing, so
+``ptp_time_o`` and every output change only at rising edges while the clock
+runs. A pulse on either reset must span two rising edges. At power-up both
+resets must be held low for at least two rising edges, and every output is
+unknown until the second one. Each reset is released inside the core two
 clock edges after it rises, so in the third cycle after ``rst_n`` rises an
 APB access offered in that cycle is taken.
 

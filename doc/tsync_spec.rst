@@ -764,11 +764,16 @@ so the strobes, the clocks and ``ptp_time_o`` clear at a known edge and
 every path from them is timed. A request that was already in a strobe at
 that edge is taken by the clock unit at the next one, as without the reset.
 Metastability in the first flop can delay the entry by one edge, and a pulse
-on either reset must span two rising edges to be seen. While both resets are
-low, both pairs of flops are cleared at once. That is the case at power-up,
-when the clock may not run yet. It is also the case when one reset falls
-while the other is already low, and then the clock unit or the core is
-cleared between two edges.
+on either reset must span two rising edges to be seen. The flops have no
+clear of their own, so this holds whatever the other reset is doing, also
+when one reset falls while the other is already low. At power-up, when both
+resets are low from the start, the core and the clock unit therefore enter
+reset at the second rising edge, and until then their state and outputs are
+unknown. An asynchronous clear while both resets are low would reach
+power-up without a clock, but it would also clear the clock unit between
+two edges when ``time_rst_n`` falls during a reset on ``rst_n``, and no
+logic can tell those two cases apart: the inputs are the same, and the flops
+that could remember the difference may power up in any state.
 
 While the core is in reset,
 ``apb_rsp_o.pready`` is low and ``msg_req_o.valid`` is low. A frame that a

@@ -406,6 +406,20 @@ of 32 intervals.
        *m* + 2 and restarts from zero. A ``LOCAL_INC_NS`` write whose first
        access cycle is *m* or *m* + 1 is taken and lost in the reset, and
        one in *m* + 2 answers PSLVERR.
+   * - ``time_rst_n`` between edges while ``rst_n`` is low
+     - ``ts_reset_time_in_core_reset``, ``ts_reset_time_in_core_reset_eight``
+     - ``rst_n`` is held low for 2 to 30 cycles, then ``time_rst_n`` falls at
+       80% to 95% of cycle *m*, in 11 rounds. Every change of ``ptp_time_o``,
+       ``apb_rsp_o``, ``msg_req_o`` and ``irq_o`` must come at a rising edge.
+       ``ptp_time_o`` counts on in *m* and *m* + 1, reads 0 from *m* + 2,
+       and counts from zero again after both resets rise
+   * - ``rst_n`` between edges while ``time_rst_n`` is low
+     - ``ts_reset_core_in_time_reset``
+     - Two cores with peer delay and traffic. ``time_rst_n`` is held low for
+       2 to 30 cycles while ``irq_o`` and one port's ``msg_req_o.valid`` are
+       kept high, then ``rst_n`` falls at 80% to 95% of cycle *m*, in five
+       rounds. Both stay high through *m* + 1, both and PREADY are low at
+       *m* + 2, and no output changes between edges
    * - APB access in the first cycle out of reset
      - ``ts_reset_first_access``, ``ts_reset_first_access_b``, and the reset
        tests above
@@ -417,8 +431,9 @@ falls in cycle *m*, the core still works in cycles *m* and *m* + 1, so the
 testbench puts its model of the core in reset from cycle *m* + 2 and only
 then cuts the open message frames and returns its copy of ``CTRL`` to the
 reset values. A fall of ``time_rst_n`` alone in cycle *m* starts a new epoch
-of its clock model at cycle *m* + 2 in the same way. With both resets low
-the core and the clock unit are in reset at once.
+of its clock model at cycle *m* + 2 in the same way, also when the other
+reset is already low. At power-up the testbench checks no output before the
+second rising edge with both resets low.
 The reset checker bound into every core starts its quiet spell at the same
 point, when the core enters reset. In simulation it also checks that the
 servo's refresh after the release loads ``LOCAL_INC`` times (1 + y), and that
@@ -777,17 +792,21 @@ them.
        ``LOCAL_INC_FRAC``, ``LOCAL_INC_NS``, ``TRIM``, ``SET_NS`` and
        ``TIME_CMD``. The harness toggles the clock, each solver step is half
        a cycle, and both resets may change at every step
-     - Unless both resets are low, the clock unit's increment, rate and step
+     - Whatever the resets do, the clock unit's increment, rate and step
        requests, its request registers, both clocks, its step count and
        ``ptp_time_o`` change only at a rising clock edge, and so do the
        servo's flag that its reset clears and the APB response. The checker
-       of ``reset`` is bound too
+       of ``reset`` is bound too. Both setups start with the reset
+       synchronizers at 0, as after the second edge of the power-up reset
      - bounded at 32 steps (16 cycles). The covers reach a fall of ``rst_n``
        between two edges while a host step or a local increment is on its
        way to the clock unit at step 27, and the core in reset after such a
        fall at step 29. They reach a fall of ``time_rst_n`` alone between
        two edges with ``ptp_time_o`` running at step 27, and the clock unit
-       in reset after it at step 29
+       in reset after it at step 29. A fall of ``time_rst_n`` between two
+       edges while the core is in reset and ``ptp_time_o`` runs is reached
+       at step 27, and a fall of ``rst_n`` between two edges while the clock
+       unit is in reset at step 19
 
 ``reset_edge`` is the only setup in which a reset can fall between two
 clock edges, so it runs with ``multiclock on`` and the clock is a signal of
@@ -837,14 +856,15 @@ must fail on it. ``reset_edge`` has one for each reset, and ``reset`` has two.
      - fails at step 37 (``answer_on_time_a``)
    * - P10
      - ``reset_edge:bmc``
-     - Both reset synchronizers are cleared by ``rst_n`` alone, so a fall of
-       ``rst_n`` clears the strobes to the clock unit, and the clock unit,
-       between edges
-     - fails at step 23 (``clock_on_edge_a``)
+     - The core's reset is also cleared at once while both resets are low,
+       so ``rst_n`` falling while ``time_rst_n`` is low clears the core
+       between two edges
+     - fails at step 27 (``requests_on_edge_a``)
    * - P11
      - ``reset_edge:bmc``
-     - Both reset synchronizers are cleared by ``time_rst_n`` alone, so a
-       fall of ``time_rst_n`` clears the clock unit between edges
+     - The clock unit's reset is also cleared at once while both resets are
+       low, so ``time_rst_n`` falling while ``rst_n`` is low clears
+       ``ptp_time_o`` between two edges
      - fails at step 23 (``clock_on_edge_a``)
 
 Under ``make -j2 formal-tsync`` the ten tasks and five planted bugs took 1.9
@@ -888,24 +908,25 @@ the load.
      - Worst setup slack
      - Run time
    * - Four ports (synthesis step of ``make pnr-tsync``)
-     - 175,684
-     - 45,760
-     - +89.3 ps
-     - 96 s
+     - 174,444
+     - 45,762
+     - +19.3 ps
+     - 24 s
    * - Eight ports (``make synth-tsync-eight``)
-     - 316,795
-     - 81,837
-     - +27.8 ps
-     - 141 s
+     - 316,483
+     - 81,839
+     - -79.0 ps
+     - 50 s
 
 These are the runs on the current RTL and constraints, whose four-port
 netlist was laid out. They are figures of synthesis alone, with an ideal
 clock, wire loads estimated from fan-out and the reset trees not yet
 buffered. The estimate of the layout that synthesis prints (wires, clock
-tree and port buffers) meets the clock by 6 ps at four ports, with its latest
-path in the arithmetic unit's time difference (``u_arith.u_tdiff``), and by
-30 ps at eight, with its latest path in port 2's receive stamp adder. The
-layout at four ports then met the clock with +115.4 ps at the slow corner.
+tree and port buffers) meets the clock by 1 ps at four ports, with its latest
+path in the arithmetic unit (``u_arith``), and by 55 ps at eight, where
+synthesis alone misses by 79.0 ps at port 0's transmit stamp adder. The
+layout at four ports then missed the clock by 9.6 ps at the slow corner (see
+Layout).
 
 Small changes elsewhere in the core move these figures by up to about 100 ps,
 because synthesis rebuilds the wide adders differently. Before the stamp
@@ -937,10 +958,15 @@ hold slack are not negative at either corner. There are no macros, so the
 floorplan is a square core started at 45% utilization with pins on all four
 edges.
 
-The figures below are from the run on the current RTL, with the core reset
-that asserts on the clock and the time bus budgets that give the route across
-the chip its share, whose netlists the sign-off below checks. The run time is
-the wall time of layout on three threads, with other runs on the machine.
+The figures below are from the run on the current RTL, whose netlists the
+sign-off below checks. The run time is the wall time of layout on three
+threads, with other runs on the machine. The run misses setup at the slow
+corner by 9.6 ps, on the path from ``rx_ce_i`` to a receive tap's input
+register, which arrives 80% into the cycle and which the hold repair padded
+with about 15 buffers against its earliest change. A second run with the
+hold repair stopping at a slack just under 0, as on the port, missed by
+37.6 ps, so the first is the layout of record and the miss is listed in the
+README's known issues.
 
 .. list-table::
    :header-rows: 1
@@ -948,21 +974,21 @@ the wall time of layout on three threads, with other runs on the machine.
    * - Figure
      - Four ports (``make pnr-tsync``)
    * - Die
-     - 251.5 um x 251.5 um
+     - 251.4 um x 251.4 um
    * - Utilization
-     - 48.6% of the 61,194 um2 core, fill and decap cells left out
+     - 48.7% of the 61,100 um2 core, fill and decap cells left out
    * - Standard cells after synthesis
-     - 175,684, with 45,760 flops
+     - 174,444, with 45,762 flops
    * - Unrouted nets
-     - 0 of 201,038 signal nets
+     - 0 of 201,689 signal nets
    * - Router violations
      - 0
    * - Setup slack, WC and BC
-     - +115.4 ps and +318.9 ps
+     - -9.6 ps and +223.4 ps
    * - Hold slack, WC and BC
-     - +54.2 ps and +16.6 ps
+     - +51.0 ps and +23.5 ps
    * - Run time
-     - 597 s
+     - 711 s
 
 The slack figures come from
 the router's own timing engine on its extracted parasitics. No separate DRC
@@ -981,12 +1007,10 @@ layout read against the RTL from a reset of two cycles with ``rst_n`` and
 ``time_rst_n`` both low, with the registers free to be merged or moved and
 the stages of the synthesis run as hints. Each reset reaches its registers
 through a synchronizer flop, which has no partner in the reference, so the
-control rule is off as in the port's job. Unlike the port's job, the core's
-job does not ask the checker to show that every clear comes from one reset
-input or a plain synchronizer. The core's reset on ``rst_n`` asserts on the
-clock, so its synchronizer samples ``rst_n`` and is cleared by ``rst_n`` or
-``time_rst_n``, and the checker refuses that as a clear source (exit 3).
-Glitches on clocks and clears are therefore not looked for. The reference
+control rule is off as in the port's job. As in the port's job, the checker
+shows in its place that clocks run through buffers alone and that every
+clear comes from one reset input or a plain synchronizer, which the core's
+synchronizers are now that they have no clear of their own. The reference
 reports an unknown constant in the RTL. It is the default input of 51
 multiplexers that the reference builds for if and case chains, and in the
 one we traced (the servo's sum) no select reaches it. The job therefore
@@ -1029,28 +1053,26 @@ while it is high). The flops that are still unknown at the end are listed.
      - Peak memory
    * - ``make equiv-tsync``, first link
      - Equivalent, exit 0
-     - 85 s
-     - 5.1 GB
+     - 41 s
+     - 5.2 GB
    * - ``make equiv-tsync``, second link
      - Equivalent, exit 0
-     - 12 s
-     - 0.9 GB
+     - 7 s
+     - 1.0 GB
    * - ``make gls-tsync``
      - ``sync_lock_offsets_below`` passed
-     - 438 s
+     - 247 s
      - 1.2 GB
    * - ``make reset-x-tsync``
      - Every checked output known in every cycle
-     - 20 s
-     - 1.9 GB
+     - 5 s of simulation
+     - 1.7 GB
 
-These are the runs on the current RTL, one each, after the layout above. A
-first run of the equivalence job with the port's keys was refused (exit 3)
-on the clear of the first core register it looked at, as described above.
+These are the runs on the current RTL, one each, after the layout above.
 
-After reset 29,004 of the 45,760 flops are still unknown. They have no
+After reset 27,310 of the 45,762 flops are still unknown. They have no
 reset and hold data until it is first written (the rate ratio windows,
-message buffers, timestamps and the like). Only 64 of the 16,496 flops with a
+message buffers, timestamps and the like). Only 64 of the 16,494 flops with a
 reset are among them, each port's transmit-tap copy of the sequenceId of
 the Pdelay_Resp slot. The tap copies the whole slot every cycle, and the
 responder's sequenceId has no reset, but it is only read while the slot's

@@ -602,7 +602,10 @@ Mutants
 ``draw_mutants.py``, half in control logic, with the test that must catch
 each. ``make mutants-ci`` applies each to a copy of the RTL and runs that test.
 M65 to M75 are not drawn. They are one-line faults of the verify and respond
-process, each with the test of Verify and respond that catches it.
+process, each with the test of Verify and respond that catches it. M76 to
+M78 are not drawn either. They take the gate list scheduler's wire back to
+leaving on a prediction (M76, M77) and its prefetch back to eight entries
+(M78), each with the time-step test that catches it.
 A survivor needs a new test, a waiver with its reason in ``waivers.tsv``, or
 an equivalence proof (``make mutants-equiv``, from the reset state). A
 decided proof writes a row in ``proofs.tsv`` with hashes of its job, the
@@ -623,11 +626,10 @@ it, and restarts as far as the scheduler sees them.
 
 The scheduler's unit testbench starts every seed with directed cases:
 
-* Backward steps of 200, 550 and 900 ns land 1 to 7 cycles before an entry of
+* Backward steps of 200, 550 and 900 ns land 0 to 7 cycles before an entry of
   a list of 3000-ns entries, at egress latencies of 0, 400 and 2047 ns. The
   entry must change the wire at its time on the new time base or up to two
-  cycles later. When the step lands one cycle before the entry, the entry
-  may show in the one cycle after the step.
+  cycles later, and the wire must show no other state before it.
 * Restarts after steps of −0.3 and −1.25 ms flush the queue 4 cycles after
   the step and hand over the entry in force 100 cycles later. No state of the
   old queue may reach the wire. In a third restart the successor of the entry
@@ -641,8 +643,10 @@ jumps forward by a few nanoseconds, by up to 1 us, to just past the next
 queued event, or by 1 to 12 us, and now and then a second step follows 2 to
 9 cycles after the first. A step never passes an event that the walker has
 not yet handed to the queue. The model lets the wire leave out any entry
-whose successor is due. It expects the state in force on the wire by cycle 2
-when it and its successor were among the eight slots at the step, and by
+whose successor is due, and never shows a state before the second cycle
+after the first cycle whose time reaches it. It expects the state in force on
+the wire by cycle 2 when it and its successor were among the 33 slots at the
+step, and by
 cycle *n* + 10 when it lay *n* entries past them, and it checks the open times
 against their bounds from the second cycle after the step. The log gives the
 latest cycle seen in either case. A seed fails if no step passed an event or
@@ -669,16 +673,28 @@ The top-level tests are in ``dv/tests/list_gcl.txt``:
   latencies of 0, 900 and 2000 ns. Entry *k* must reach
   ``tx_gate_state_o`` by cycle 2. ``gcl_step_ladder_restart_10g`` makes the
   entry in force at a restart superseded by its due successor, which must be
-  shown in its place. ``gcl_step_ladder_far_10g`` raises the threshold and
-  steps 6.2 to 18.6 us, past entries that the walker had not queued, and is a
-  known failure (the README's known issues).
+  shown in its place. ``gcl_step_ladder_deep_*`` runs 28 entries of 32 ns
+  and 0xFF for the rest of a 6000-ns cycle, at the reset threshold, and
+  steps from 12 ns before entry *j* to 20 ns into 0xFF, so that a step
+  passes 1 to 28 entries. 0xFF must stand from cycle 2, no passed entry may
+  show, and every open time reads 0 from cycle 2 until 0xFF stands.
+  ``gcl_step_ladder_far_10g`` and ``gcl_step_ladder_wide_10g`` raise the
+  threshold and step past entries that the walker had not queued (6.2 to
+  18.6 us, and 25.6 to 37.1 us over five entries of 3 to 6 us). Both are
+  known failures (the README's known issues).
 * ``gcl_step_back_*`` runs two 3000-ns entries and steps back by 200 to
   900 ns, or by 0.3 to 1.25 ms above the threshold, 2 to 8 cycles before an
   entry, at 10, 2.5 and 1 Gb/s and egress latencies up to 2000 ns. The entry
   must change ``tx_gate_state_o`` at its time on the new time base or up to
   two cycles later, and never before. ``gcl_step_back_lead1_*`` does the same
-  one cycle before the entry and is a known failure, because the entry shows
-  for the one cycle that Apply timing allows.
+  one cycle before the entry. ``gcl_step_back_lead0_*`` puts the step's
+  first new sample in the very cycle in which the entry would show on the
+  old time base, sweeps steps of 500 to 900 ns (and 0.3 and 1.25 ms above
+  the threshold) at leads 0 and 1, and keeps frames of classes 4 to 7 of 60
+  to 200 bytes waiting while their gates are closed. No frame of a closed
+  class may be presented after the step unless its start word came by
+  cycle 4 + *W*, and every frame that is not excused must fit its open time
+  on the new time base.
 
 A step can rightly let a frame run into its gate's close, so the last three
 tests set ``gate_judged_by_test``. The wire monitor then logs, for each
@@ -1003,14 +1019,16 @@ edges of the core, and the pins are on the left and right edges. The first
 two runs below were made on the RTL before the receive-side and timing
 changes of release 1.0, the third on its final RTL, the fourth after the
 stream gate changes and the fifth with the guard band ahead of the first gate
-list. The last three are on the current RTL, with the time bus given its
-share of the cycle. In the sixth the router padded ``ptp_time_i`` for hold
+list. The sixth to eighth are on the RTL of release 1.0's last sign-off, with
+the time bus given its share of the cycle. In the sixth the router padded ``ptp_time_i`` for hold
 against an earliest change of 5% past its 20% setup share, and in the
 seventh it did the same to ``fab_rx_rsp_i`` on its way to the ingress
 buffer's output register. The eighth takes every input's earliest change at
 15%, because the neighbours launch behind clock trees like the port's own
-(376 ps at the slow corner), and its netlists are the ones that the sign-off
-checks.
+(376 ps at the slow corner). The ninth is on the current RTL, in which the
+gate list scheduler's wire waits for a sample of its own and its prefetch
+holds 33 entries, with the hold repair stopping at a slack just under 0, and
+its netlists are the ones that the sign-off checks.
 
 .. list-table::
    :header-rows: 1
@@ -1080,11 +1098,19 @@ checks.
      - +49.2 ps
      - +269.0 ps
      - +20.1 ps
+   * - Ninth, the current RTL (14 min of layout on four threads, loaded
+       machine)
+     - 0
+     - 0
+     - +18.6 ps
+     - +23.5 ps
+     - +284.7 ps
+     - +16.1 ps
 
-On the netlists of the eighth run, ``make equiv`` proved both links (349 s
-and 6.9 GB for the synthesized netlist against the RTL, 19 s and 1.5 GB for
-the routed netlist against it), ``make gls`` passed ``sys_all_10g`` in 47 s
-and ``make reset-x`` found every listed output known in each of the 2,000
-cycles, with 379 of the 39,494 flops with a reset still unknown, the same
-groups as before. The worst setup path of the eighth run at the slow corner
-runs from the encoder's output register to ``xgmii_tx_o``.
+On the netlists of the ninth run, ``make equiv`` proved both links (152 s
+and 7.0 GB for the synthesized netlist against the RTL, 12 s and 1.6 GB for
+the routed netlist against it), ``make gls`` passed ``sys_all_10g`` in
+37 s and ``make reset-x`` found every listed output known in each of
+the 2,000 cycles, with 455 of the 39,779 flops with a reset still unknown,
+the groups that the README lists. The worst setup path of the ninth run at
+the slow corner runs from the encoder's output register to ``xgmii_tx_o``.

@@ -79,9 +79,10 @@ The tools behind each step are listed in `tools/README.rst`.
   new ConfigChange replaces or an admin bank write withdraws, a restart
   that the calculator refuses stopping the list at the admin gate states
   with a config error, and after every uneven time sample a catch-up that
-  shows the state in force among the prefetched entries at once, holds
-  states for their time after a backward step, and holds the open times at 0
-  until they are computed on the new time.
+  shows the state in force among the 33 prefetched entries at once and
+  holds the open times at 0 until they are computed on the new time. The
+  wire takes a state only on a time sample that has reached it, so no time
+  step makes a gate change early.
 - Config change calculator: ConfigChangeTime by a 64-by-32 restoring
   division, and the restart rule for a base later than the reference, shared
   by the gate list engine and the stream gates.
@@ -118,16 +119,16 @@ names the target that measured it.
 
 | Target | Requirement | Measured |
 | --- | --- | --- |
-| Gate change at the egress interface | within 2 cycles of its time less the egress latency | at most 1 cycle late in every gate-list, config-change, time-step and whole-port test, and the state in force after a forward time step within 2 cycles of the first cycle that shows the new time when it is among the eight prefetched entries (`gcl_step_pass_*`, `gcl_step_ladder_*`, `make test`). A backward step first seen in the cycle before a change shows it for one cycle, and entries that the walker had not queued come at its pace (see the known issues) |
+| Gate change at the egress interface | within 2 cycles of its time less the egress latency | exactly 2 cycles late in every gate-list, config-change, time-step and whole-port test and never early, also after a backward step that lands in the cycle of the change (`gcl_step_back_lead0_*`), and the state in force after a forward step below the reset `STEP_THRESHOLD` in cycle 2, also past 28 entries of 32 ns (`gcl_step_pass_*`, `gcl_step_ladder_*`, `make test`). With a raised `STEP_THRESHOLD`, entries that the walker had not queued come at its pace (24 and 26 cycles in `gcl_step_ladder_far_10g` and `gcl_step_ladder_wide_10g`, see the known issues) |
 | Back-to-back 64-byte frames at 10 Gb/s | no underrun in 100,000 frames | 0 underruns and line rate within 104 ppm (`tx_throughput_10g`, `make test`), and 0 underruns over 100,000 frames with R-tags, stream identification, gates and recovery on in both directions (`make top-cls_b2b_100k TOP_LISTS=dv/tests/long_cls.txt`, outside CI) |
 | Express start under preemptable load | within the reference model's bound | 40 to 100 cycles at 10 Gb/s (bound 101 to 183), 138 to 442 at 2.5 Gb/s (bound 341 to 669), 325 to 1128 at 1 Gb/s (bound 822 to 1641) (`make test`) |
 | Express start on an idle link | 20 cycles from the head of the queue | 7 cycles at 10 Gb/s and 4 at 2.5 and 1 Gb/s (`tx_single_*`, `make test`) |
 | Stream gate and FRER decision | within 12 cycles of the R-tag's last byte | 11 cycles at 10, 2.5 and 1 Gb/s, for express and preemptable frames, with and without a C-tag (`cls_latency_*`, `make test`) |
-| Clock | 533 MHz (1876 ps) in ASAP7 | worst setup slack +35.7 ps at the slow corner with no negative slack, 322,235 cells and 20 RAM macros (synthesis step of `make pnr`) |
-| Layout | every net routed, no router DRC violation, no negative setup or hold slack at both corners | whole port at full size on a 562.5 um square die at 31.3% utilization: 0 unrouted nets of 358,971, 0 router violations, setup +4.9 ps (slow, at `xgmii_tx_o`) and +289.1 ps (fast), hold +47.2 ps (slow) and +14.9 ps (fast), a minimum and a maximum delay on every port (`make pnr`) |
-| Equivalence | routed netlist proved equal to its RTL | proved in two links, each with exit 0: the synthesized netlist that layout read against the RTL (170 s, 6.9 GB) and the routed netlist against it, register by register (11 s, 1.4 GB) (`make equiv`) |
-| Gate-level test | the synthesized port passes a top-level test with frames both ways, the gate list, preemption and the classifier | `sys_all_10g` passes on the netlist that was laid out, 80 us simulated in 32 s (`make gls`) |
-| Reset from an unknown state | every control output known from the first cycle after reset | every listed control output known in each of the 2,000 cycles after reset, 37,113 of 78,838 flops still unknown then, 455 of them among the 39,785 flops with a reset (`make reset-x`) |
+| Clock | 533 MHz (1876 ps) in ASAP7 | worst setup slack +25.1 ps at the slow corner with no negative slack, 333,659 cells and 20 RAM macros (synthesis step of `make pnr`) |
+| Layout | every net routed, no router DRC violation, no negative setup or hold slack at both corners | whole port at full size on a 567.2 um square die at 31.3% utilization: 0 unrouted nets of 371,076, 0 router violations, setup +18.6 ps (slow) and +284.7 ps (fast), hold +23.5 ps (slow) and +16.1 ps (fast), a minimum and a maximum delay on every port (`make pnr`) |
+| Equivalence | routed netlist proved equal to its RTL | proved in two links, each with exit 0: the synthesized netlist that layout read against the RTL (152 s, 7.0 GB) and the routed netlist against it, register by register (12 s, 1.6 GB) (`make equiv`) |
+| Gate-level test | the synthesized port passes a top-level test with frames both ways, the gate list, preemption and the classifier | `sys_all_10g` passes on the netlist that was laid out, 80 us simulated in 37 s (`make gls`) |
+| Reset from an unknown state | every control output known from the first cycle after reset | every listed control output known in each of the 2,000 cycles after reset, 39,288 of 81,007 flops still unknown then, 455 of them among the 39,779 flops with a reset (`make reset-x`) |
 | Proofs | the four properties proved, or bounded past their covers | recovery unbounded (k-induction), reassembly, gate and express wait bounded at depths 33, 33 and 38, past their covers' steps 32, 32 and 37; four planted bugs each caught (`make formal`) |
 | Coverage | 90% of lines and branches, every cover point hit | 98.6% of lines (5,368 of 5,442) and 97.5% of branches (2,135 of 2,190) of the port's files in `rtl/`, with 143 points whose statement is a `return` left out because Verilator counts none of them, and 135 of 135 cover point bins hit, over every top-level test and unit seed of the port under Verilator (`make coverage` in `.ci/run`) |
 | CI | within about 180 core-minutes | not met. A `.ci/run` on a fresh clone took 52.3 minutes on 8 cores and 373 core-minutes of user and system time, most of it the Verilator runs of `make coverage` (2,883 s of that run's wall time). Its formal step took 11.7 minutes beside the other steps, with each proof's limit counted in CPU seconds. Earlier runs of `.ci/run` took 202 and 304 core-minutes, and the same work has been seen to take up to twice as long on a slower machine. On a machine with 2 cores 373 core-minutes is about 3.1 hours, past the 120-minute limit |
@@ -166,7 +167,7 @@ names the target that measured it.
   low from time zero, so when it starts low there is no falling edge and the
   asynchronous resets act only at the first rising clock edge. The Verilator
   runs therefore start from zero.
-- After reset from an unknown state, 455 of the 39,785 flops with a reset
+- After reset from an unknown state, 455 of the 39,779 flops with a reset
   take an unknown value again within 2,000 cycles, because they load from
   storage that no reset clears: the gate list scheduler's head index (352),
   the wire times of its lead and wire stages (76) and its queue's reach (3),
@@ -191,27 +192,29 @@ names the target that measured it.
   disable rule clears it at the first clock edge, before anything reads it.
   The other survivors (M04, M06, M10, M12) pass only through a proof record
   of `make mutants-equiv` that matches the current files.
-- The layout meets the clock at the slow corner by +4.9 ps, on the path
+- The layout meets the clock at the slow corner by +18.6 ps, on the path
   from the encoder's output register to `xgmii_tx_o`, whose budget leaves
   the port 35% of the period for the route to the pin and a load of two
-  branches. The first layout of the current RTL missed by 47.1 ps on
-  `ptp_time_i`, which the hold repair had padded past its setup share, and
-  passed once that repair stopped at a hold slack just under 0. Small
+  branches. The hold repair stops at a hold slack just under 0, because
+  padding `ptp_time_i` for hold once took it past its setup share. Small
   changes elsewhere move these figures.
-- After a forward time step the state in force reaches `tx_gate_state_o`
-  by cycle 2 only when it and the entry after it are among the eight entries
-  that the scheduler holds in flops. A state in force *n* entries further on
-  comes by cycle *n* + 10 (cycle 12 for *n* = 7 in `unit-gcl_sched`), and
-  none is read while a config change cuts the queue. Entries that the walker
-  had not queued, which needs a step past the queue's horizon and so a
-  raised `STEP_THRESHOLD`, are each shown as they arrive, the first in cycle
-  15 and then one every two cycles (`gcl_step_ladder_far_10g`, a known
-  failure of the suite).
-- The scheduler sees `ptp_time_i` one cycle after the port, so a backward
-  time step first seen in the cycle before an entry's change shows that entry
-  on `tx_gate_state_o` for one cycle before the gates go back, up to the step
-  size early (`gcl_step_back_lead1_10g`, `gcl_step_back_lead1_1g` and
-  `gcl_step_back_lead1_far_10g`, known failures of the suite).
+- After a forward time step with `STEP_THRESHOLD` raised above its reset
+  value, the state in force comes late when the step passes more entries
+  than the scheduler holds in flops (33) or entries that the walker had not
+  queued. A state in force *n* entries past those held comes by cycle
+  *n* + 10, and none is read while a config change cuts the queue. Entries
+  that the walker had not queued are not in the scheduler, so no design can
+  show the state in force among them by cycle 2. They are each shown as they
+  arrive, the first in cycle 14 and then one every two cycles
+  (`gcl_step_ladder_far_10g` and `gcl_step_ladder_wide_10g`, known failures
+  of the suite).
+- Every gate change reaches `tx_gate_state_o` exactly two cycles after the
+  first cycle whose `ptp_time_i` reaches its time less the egress latency,
+  the latest that the requirement allows, because it waits for a sample of
+  its own. The view that selection uses changes one or two cycles earlier.
+- After a backward step the states that the scheduler had already applied
+  wait for the new time, and the open times read 0 meanwhile, so after a
+  step of 900 ns back no frame starts for about 480 cycles.
 - After a restart the entry in force waits at most eight cycles for its
   successor. When the walker takes longer and the successor is due as well,
   the entry in force is shown briefly.
@@ -283,9 +286,9 @@ has been shown so far.
   nanoseconds and 32-bit fraction with registered carries, the synchronized
   increment the local one times (1 + y) with a clamp of up to 1000 ppm,
   steps with a step count, a host read of both clocks in one cycle, and the
-  grandmaster's set, step and trim. Either reset alone is taken in on the
-  clock, so neither a request to the clock unit nor `ptp_time_o` changes
-  between edges. A reset on `rst_n` alone keeps the clocks, their increments
+  grandmaster's set, step and trim. Each reset is taken in on the clock
+  whatever the other reset does, so neither a request to the clock unit nor
+  `ptp_time_o` nor any output changes between edges. A reset on `rst_n` alone keeps the clocks, their increments
   and rate, and `ptp_time_o` running, and after it the servo brings the
   synchronized increment back in line with the local one.
 - Timestamp taps on each port's receive and transmit XGMII at 1, 2.5 and
@@ -332,11 +335,11 @@ gives every test's figure.
 | Master Sync | within 64 cycles of its trigger | 21 cycles (`sync_eight_ports_fu`) |
 | Follow_Up, eight ports active | within 256 cycles | 232 cycles, no message or job lost (`sync_eight_ports_fu`) |
 | With two real ports | time error and gate changes on the synchronized time | 0.013 ns time error, gate changes at most 1.88 ns late against the grandmaster (`ts_ports_*`) |
-| Clock | 533 MHz (1876 ps) in ASAP7 | +15.7 ps worst setup slack, at `tx_ce_i` with the cross-chip budget of the tap inputs, 174,433 cells and 45,762 flops at four ports (synthesis step of `make pnr-tsync`); +2.3 ps, 316,586 cells and 81,839 flops at eight ports (`make synth-tsync-eight`) |
-| Layout | every net routed, no router DRC violation, no negative setup or hold slack at both corners | whole core at four ports on a 251.4 um square die at 48.7% utilization: 0 unrouted nets of 200,308, 0 router violations, setup +15.2 ps (slow, `tx_ce_i` to the transmit tap's input register) and +232.7 ps (fast), hold +53.2 ps (slow) and +15.7 ps (fast) (`make pnr-tsync`) |
-| Equivalence | routed netlist proved equal to its RTL | proved in two links, each with exit 0: the synthesized netlist that layout read against the RTL (46 s, 5.3 GB, with the control rule off, see the known issues) and the routed netlist against it, register by register (7 s) (`make equiv-tsync`) |
-| Gate-level test | the synthesized core passes a top-level test | `sync_lock_offsets_below` passes with netlist cores: peer delay, Sync and Follow_Up, and the end station's servo locking from 1 ns below its step threshold in 8 intervals (`make gls-tsync`, 104 s) |
-| Reset from an unknown state | every control output known from the first cycle after reset | every listed control output known in each of the 17,268 cycles after reset, 27,310 of 45,762 flops still unknown then, 64 of them among the 16,498 flops with a reset (`make reset-x-tsync`) |
+| Clock | 533 MHz (1876 ps) in ASAP7 | +19.3 ps worst setup slack, 174,444 cells and 45,762 flops at four ports (synthesis step of `make pnr-tsync`); not met at eight ports, -79.0 ps at a transmit tap's stamp adder, 316,483 cells and 81,839 flops (`make synth-tsync-eight`, see the known issues) |
+| Layout | every net routed, no router DRC violation, no negative setup or hold slack at both corners | not met. Whole core at four ports on a 251.4 um square die at 48.7% utilization: 0 unrouted nets of 201,689, 0 router violations, setup -9.6 ps (slow, `rx_ce_i` to the receive tap's input register) and +223.4 ps (fast), hold +51.0 ps (slow) and +23.5 ps (fast) (`make pnr-tsync`, best of two attempts, see the known issues) |
+| Equivalence | routed netlist proved equal to its RTL | proved in two links, each with exit 0: the synthesized netlist that layout read against the RTL (41 s, 5.2 GB, with the control rule off and every clear shown to come from an input or a plain synchronizer) and the routed netlist against it, register by register (7 s, 1.0 GB) (`make equiv-tsync`) |
+| Gate-level test | the synthesized core passes a top-level test | `sync_lock_offsets_below` passes with netlist cores: peer delay, Sync and Follow_Up, and the end station's servo locking from 1 ns below its step threshold in 8 intervals (`make gls-tsync`, 247 s) |
+| Reset from an unknown state | every control output known from the first cycle after reset | every listed control output known in each of the 17,268 cycles after reset, 27,310 of 45,762 flops still unknown then, 64 of them among the 16,494 flops with a reset (`make reset-x-tsync`) |
 | Proofs | ordering, nothing lost or duplicated, progress within a bound | job queue, clock unit and frame builder proved unbounded (k-induction at depths 6, 5 and 10); the arithmetic unit's answer times bounded at 45 cycles past its covers' step 40, the clock and the servo's refresh through a reset on `rst_n` alone bounded at 36 past its covers' step 33, and either reset falling between clock edges bounded at 32 half-cycle steps past its covers' step 29 (`tsync/reset_edge.sby`); eight planted bugs each caught (`make formal`) |
 | Coverage | 90% of lines and branches | 98.4% of lines (2,314 of 2,352) and 97.5% of branches (1,009 of 1,035) of `rtl/tsync/`, tallied from the core's own runs with 478 points whose statement is a `return` left out; every core test, two-port test and unit seed of the core passes under Verilator but `ts_reset_core_sync` (below). A figure below 90% fails `make coverage` (`make coverage` in `.ci/run`) |
 
@@ -366,12 +369,11 @@ gives every test's figure.
   proof of the routed netlist against the RTL has not been run, and the
   gate-level test (`sync_lock_offsets_below`) runs without timing.
 - The core's first equivalence link runs with the checker's control rule
-  off and without its check that every clear comes from one input or a
-  plain synchronizer, because both of the core's resets assert on the clock
-  through synchronizers that the checker refuses as a clear source.
-  Glitches on the core's clocks and resets are therefore not looked for
-  there (`tools/README.rst`).
-- After reset from an unknown state, 64 of the 16,496 flops with a reset
+  off, as the port's does, because each reset reaches its registers through
+  a synchronizer flop that has no partner in the reference. In its place the
+  checker shows that every clear comes from one input or a plain
+  synchronizer (`tools/README.rst`).
+- After reset from an unknown state, 64 of the 16,494 flops with a reset
   stay unknown: each transmit tap's copy of the Pdelay_Resp sequenceId,
   which it copies from the responder's unreset field and reads only while
   the slot's valid bit is set (`make reset-x-tsync`).
@@ -409,9 +411,12 @@ gives every test's figure.
   after a core reset (`tsync/reset.sby`) is bounded at 36 steps and leaves
   the arithmetic answers free, so the value of `LOCAL_INC` times (1 + y) is
   checked only in simulation.
-- When one reset falls while the other is already low, the part that is not
-  yet in reset is still cleared between edges, because both low must clear
-  at once at power-up and nothing tells the two cases apart.
+- The reset synchronizers have no clear of their own, so at power-up the
+  core and the clock unit enter reset only at the second rising edge with
+  both resets low, and every output is unknown until then. An asynchronous
+  clear at power-up would also clear `ptp_time_o` between edges when
+  `time_rst_n` falls during a reset on `rst_n`, and no logic can tell the
+  two cases apart.
 - The servo's refresh of the synchronized increment also runs after
   power-up and after every core reset, so a `LOCAL_INC_NS` or `TRIM` write in
   the first cycles after the release waits about 20 cycles for its job.
@@ -419,10 +424,18 @@ gives every test's figure.
   after a refresh as after any write.
 - The eight-port configuration is synthesized with the four-port load on
   `ptp_time_o`.
-- The tap inputs from each port's PCS arrive 80% into the cycle, and their
-  clock enables load the taps' input registers directly, so the core's
-  layout meets the clock by +15.2 ps on `tx_ce_i` and the eight-port
-  synthesis by +2.3 ps. Small changes elsewhere move these figures.
+- The core's layout misses the clock at the slow corner by 9.6 ps, on the
+  path from `rx_ce_i` to a receive tap's input register. The tap inputs from
+  each port's PCS arrive 80% into the cycle and their clock enables load the
+  taps' input registers directly, and the hold repair put about 15 buffers
+  on that path against their earliest change. A second attempt with the
+  hold repair stopping at a slack just under 0, as on the port, missed by
+  37.6 ps. The previous layout met the clock by +15.2 ps on the same kind of
+  path, so small changes elsewhere move this figure.
+- The eight-port synthesis misses the clock by 79.0 ps at a transmit tap's
+  stamp adder (`make synth-tsync-eight`), where it met it by +2.3 ps before
+  the reset synchronizers lost their clear. Synthesis rebuilds the wide
+  adders differently after small changes, and no second attempt was made.
 
 ## Layout
 
