@@ -411,6 +411,13 @@ gives every test's figure.
   after a core reset (`tsync/reset.sby`) is bounded at 36 steps and leaves
   the arithmetic answers free, so the value of `LOCAL_INC` times (1 + y) is
   checked only in simulation.
+- Under Verilator with flops started at random values, the core's reset
+  synchronizers can start high, so its assertions and bound checkers, which
+  are off only while the reset is low or unknown, fire at the first two
+  edges. The Verilator runs of the core start from zero, as the port's do.
+- Some core reset tests hold a reset low across a single rising edge,
+  shorter than the two edges that the interface chapter asks for. They pass
+  because the simulator models no metastability.
 - The reset synchronizers have no clear of their own, so at power-up the
   core and the clock unit enter reset only at the second rising edge with
   both resets low, and every output is unknown until then. An asynchronous
