@@ -461,7 +461,6 @@ module omp_gcl_sched
       .idle_gates_i    (idle_gates_i),
       .flush_i         (flush_i),
       .catch_up_i      (catch_up),
-      .step_i          (uneven),
       .short_applied_o (short_applied),
       .wr_valid_i      (commit),
       .wr_sec_i        (s2_q.at.sec),

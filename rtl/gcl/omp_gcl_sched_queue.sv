@@ -27,7 +27,6 @@ module omp_gcl_sched_queue
     input  logic        [NumClasses-1:0]                  idle_gates_i,
     input  logic                                          flush_i,
     input  logic                                          catch_up_i,
-    input  logic                                          step_i,
     output logic                                          short_applied_o,
     input  logic                                          wr_valid_i,
     input  logic        [  SecWidth-1:0]                  wr_sec_i,
@@ -242,11 +241,9 @@ module omp_gcl_sched_queue
   // Late entries, during a catch-up and after a restart. Times are in queue
   // order, so the ripe slots are a prefix and the last of them is the state
   // in force. The slots before it are superseded and are applied without
-  // being shown. During a catch-up the last one is shown at once, unless the
-  // step passed it and its successor, which may be due as well, is not read
-  // yet. One that ripens after the step has its time left on the new time
-  // base and goes at once, because the apply compare still works on samples
-  // from before the step. After a restart it takes the normal path.
+  // being shown. During a catch-up the last one is shown at once, unless its
+  // successor may still be ripe and is not read yet. After a restart it takes
+  // the normal path, which keeps the wire two cycles behind the view.
   logic [NumSlots-1:0] slot_ripe;
   logic [NumSlots-1:0] show_slot;
   logic                more_queued;
@@ -259,17 +256,6 @@ module omp_gcl_sched_queue
   assign late_mode = catch_up_i || restarted_q;
   assign more_queued = rd_pending_q || used != '0 || restart_wait_q != '0;
 
-  // Sample of the last uneven cycle
-  omp_time_t step_time_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      step_time_q <= '0;
-    end else if (step_i) begin
-      step_time_q <= ptp_time_i;
-    end
-  end
-
   always_comb begin
     for (int unsigned j = 0; j < NumSlots; j++) begin
       slot_ripe[j] = late_mode && slot_valid_q[j] && ripe(slot_at_q[j], ptp_time_i);
@@ -277,13 +263,11 @@ module omp_gcl_sched_queue
     for (int unsigned j = 0; j < NumSlots; j++) begin
       logic next_ripe;
       logic next_known;
-      logic passed;
       next_ripe = (j + 1 < NumSlots) ? slot_ripe[(j+1)%NumSlots] : 1'b0;
       next_known = (j + 1 < NumSlots) ? slot_valid_q[(j+1)%NumSlots] : 1'b0;
-      passed = step_i || ripe(slot_at_q[j], step_time_q);
       skip_now[j] = next_ripe;
       show_slot[j] = catch_up_i && slot_ripe[j] && !next_ripe && !skip_q[j] &&
-          (next_known || !more_queued || !passed);
+          (next_known || !more_queued);
     end
   end
 

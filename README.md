@@ -212,6 +212,16 @@ names the target that measured it.
   first cycle whose `ptp_time_i` reaches its time less the egress latency,
   the latest that the requirement allows, because it waits for a sample of
   its own. The view that selection uses changes one or two cycles earlier.
+- An entry that falls due a few cycles after a forward step, while the
+  entry after it is still being read from the queue into the prefetch,
+  waits for that successor on the catch-up's short path, because the step
+  may have passed both. The apply compare still works on samples from
+  before the step then, so the entry reaches `tx_gate_state_o` one cycle
+  past the two-cycle limit. Seed 4 of `unit-gcl_sched` finds it under
+  Verilator and is listed in `dv/coverage/known_verilator.tsv`. A mend that
+  marks the slots the step passed and lets later ones go at once passed the
+  unit seeds, but missed the clock in synthesis by 119 to 197 ps on the
+  short path's select, so it is not in the RTL.
 - After a backward step the states that the scheduler had already applied
   wait for the new time, and the open times read 0 meanwhile, so after a
   step of 900 ns back no frame starts for about 480 cycles.
