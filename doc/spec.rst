@@ -515,6 +515,10 @@ interval of 32 ns, and the one after it.
   larger than the queue's horizon, so a raised ``STEP_THRESHOLD``.
 * While a config change cuts the queue at a cycle start, no entry is read,
   so a state in force beyond those held waits until the cut is done.
+* An entry that falls due a few cycles after the step, while the entry after
+  it is still being read into the prefetch, waits for that entry on the
+  short path as a passed one would, and then reaches ``tx_gate_state_o``
+  three cycles after the first cycle whose ``ptp_time_i`` reaches it.
 
 Frames on the wire at a step are covered in the interface chapter (XGMII
 transmit).

@@ -119,7 +119,7 @@ names the target that measured it.
 
 | Target | Requirement | Measured |
 | --- | --- | --- |
-| Gate change at the egress interface | within 2 cycles of its time less the egress latency | exactly 2 cycles late in every gate-list, config-change, time-step and whole-port test and never early, also after a backward step that lands in the cycle of the change (`gcl_step_back_lead0_*`), and the state in force after a forward step below the reset `STEP_THRESHOLD` in cycle 2, also past 28 entries of 32 ns (`gcl_step_pass_*`, `gcl_step_ladder_*`, `make test`). With a raised `STEP_THRESHOLD`, entries that the walker had not queued come at its pace (24 and 26 cycles in `gcl_step_ladder_far_10g` and `gcl_step_ladder_wide_10g`, see the known issues) |
+| Gate change at the egress interface | within 2 cycles of its time less the egress latency | exactly 2 cycles late in every gate-list, config-change, time-step and whole-port test and never early (one case after a forward step comes a cycle later, see the known issues), also after a backward step that lands in the cycle of the change (`gcl_step_back_lead0_*`), and the state in force after a forward step below the reset `STEP_THRESHOLD` in cycle 2, also past 28 entries of 32 ns (`gcl_step_pass_*`, `gcl_step_ladder_*`, `make test`). With a raised `STEP_THRESHOLD`, entries that the walker had not queued come at its pace (24 and 26 cycles in `gcl_step_ladder_far_10g` and `gcl_step_ladder_wide_10g`, see the known issues) |
 | Back-to-back 64-byte frames at 10 Gb/s | no underrun in 100,000 frames | 0 underruns and line rate within 104 ppm (`tx_throughput_10g`, `make test`), and 0 underruns over 100,000 frames with R-tags, stream identification, gates and recovery on in both directions (`make top-cls_b2b_100k TOP_LISTS=dv/tests/long_cls.txt`, outside CI) |
 | Express start under preemptable load | within the reference model's bound | 40 to 100 cycles at 10 Gb/s (bound 101 to 183), 138 to 442 at 2.5 Gb/s (bound 341 to 669), 325 to 1128 at 1 Gb/s (bound 822 to 1641) (`make test`) |
 | Express start on an idle link | 20 cycles from the head of the queue | 7 cycles at 10 Gb/s and 4 at 2.5 and 1 Gb/s (`tx_single_*`, `make test`) |
