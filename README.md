@@ -130,8 +130,8 @@ names the target that measured it.
 | Gate-level test | the synthesized port passes a top-level test with frames both ways, the gate list, preemption and the classifier | `sys_all_10g` passes on the netlist that was laid out, 80 us simulated in 37 s (`make gls`) |
 | Reset from an unknown state | every control output known from the first cycle after reset | every listed control output known in each of the 2,000 cycles after reset, 39,288 of 81,007 flops still unknown then, 455 of them among the 39,779 flops with a reset (`make reset-x`) |
 | Proofs | the four properties proved, or bounded past their covers | recovery unbounded (k-induction), reassembly, gate and express wait bounded at depths 33, 33 and 38, past their covers' steps 32, 32 and 37; four planted bugs each caught (`make formal`) |
-| Coverage | 90% of lines and branches, every cover point hit | 98.6% of lines (5,368 of 5,442) and 97.5% of branches (2,135 of 2,190) of the port's files in `rtl/`, with 143 points whose statement is a `return` left out because Verilator counts none of them, and 135 of 135 cover point bins hit, over every top-level test and unit seed of the port under Verilator (`make coverage` in `.ci/run`) |
-| CI | within about 180 core-minutes | not met. A `.ci/run` on a fresh clone took 52.3 minutes on 8 cores and 373 core-minutes of user and system time, most of it the Verilator runs of `make coverage` (2,883 s of that run's wall time). Its formal step took 11.7 minutes beside the other steps, with each proof's limit counted in CPU seconds. Earlier runs of `.ci/run` took 202 and 304 core-minutes, and the same work has been seen to take up to twice as long on a slower machine. On a machine with 2 cores 373 core-minutes is about 3.1 hours, past the 120-minute limit |
+| Coverage | 90% of lines and branches, every cover point hit | 98.7% of lines (5,353 of 5,424) and 97.5% of branches (2,132 of 2,186) of the port's files in `rtl/`, with 143 points whose statement is a `return` left out because Verilator counts none of them, and 135 of 135 cover point bins hit, over every top-level test and unit seed of the port under Verilator (`make coverage` in `.ci/run`) |
+| CI | within about 180 core-minutes | not met. A `.ci/run` on a fresh clone took 39.5 minutes on 8 cores and 277 core-minutes of user and system time, most of it the Verilator runs of `make coverage` (2,153 s of that run's wall time). Its formal step took 9.5 minutes beside the other steps, with each proof's limit counted in CPU seconds. Earlier runs of `.ci/run` took 202 to 373 core-minutes, and the same work has been seen to take up to twice as long on a slower machine. On a machine with 2 cores 277 core-minutes is about 2.3 hours, past the 120-minute limit |
 
 ## Known issues
 
@@ -351,7 +351,7 @@ gives every test's figure.
 | Gate-level test | the synthesized core passes a top-level test | `sync_lock_offsets_below` passes with netlist cores: peer delay, Sync and Follow_Up, and the end station's servo locking from 1 ns below its step threshold in 8 intervals (`make gls-tsync`, 247 s) |
 | Reset from an unknown state | every control output known from the first cycle after reset | every listed control output known in each of the 17,268 cycles after reset, 27,310 of 45,762 flops still unknown then, 64 of them among the 16,494 flops with a reset (`make reset-x-tsync`) |
 | Proofs | ordering, nothing lost or duplicated, progress within a bound | job queue, clock unit and frame builder proved unbounded (k-induction at depths 6, 5 and 10); the arithmetic unit's answer times bounded at 45 cycles past its covers' step 40, the clock and the servo's refresh through a reset on `rst_n` alone bounded at 36 past its covers' step 33, and either reset falling between clock edges bounded at 32 half-cycle steps past its covers' step 29 (`tsync/reset_edge.sby`); eight planted bugs each caught (`make formal`) |
-| Coverage | 90% of lines and branches | 98.4% of lines (2,314 of 2,352) and 97.5% of branches (1,009 of 1,035) of `rtl/tsync/`, tallied from the core's own runs with 478 points whose statement is a `return` left out; every core test, two-port test and unit seed of the core passes under Verilator but `ts_reset_core_sync` (below). A figure below 90% fails `make coverage` (`make coverage` in `.ci/run`) |
+| Coverage | 90% of lines and branches | 98.4% of lines (2,317 of 2,355) and 97.5% of branches (1,009 of 1,035) of `rtl/tsync/`, tallied from the core's own runs with 478 points whose statement is a `return` left out; every core test, two-port test and unit seed of the core passes under Verilator but `ts_reset_core_sync` (below). A figure below 90% fails `make coverage` (`make coverage` in `.ci/run`) |
 
 ### Known issues of the core
 
@@ -387,8 +387,8 @@ gives every test's figure.
   stay unknown: each transmit tap's copy of the Pdelay_Resp sequenceId,
   which it copies from the responder's unreset field and reads only while
   the slot's valid bit is set (`make reset-x-tsync`).
-- CI is over its budget of about 180 core-minutes, at 373 measured in the
-  last `.ci/run` on 8 cores (202 and 304 in earlier runs), most of it the
+- CI is over its budget of about 180 core-minutes, at 277 measured in the
+  last `.ci/run` on 8 cores (202 to 373 in earlier runs), most of it the
   suites under Verilator. On a machine with 2 cores that would pass the
   120-minute limit. Three loaded chains have been moved out of CI; the next
   steps are shorter chain tests and cheaper Verilator builds of the core's
