@@ -2269,9 +2269,10 @@ function automatic int gcl_since_step(input int unsigned at_cycle);
 endfunction
 
 // Any frame that no step excuses starts with its gate open on the time base
-// of its start and is off the wire before that gate closes
-task automatic gcl_judge_step_frame(input tb_frame f, input string label, output bit excused,
-                                    output int unsigned closed);
+// of its start and is off the wire before that gate closes. After a backward
+// step in the cycle of a change the looser rule of gcl_back_excused applies.
+task automatic gcl_judge_step_frame(input tb_frame f, input string label, input bit back,
+                                    output bit excused, output int unsigned closed);
   int index;
   wire_frame w;
   longint start_ns;
@@ -2287,7 +2288,7 @@ task automatic gcl_judge_step_frame(input tb_frame f, input string label, output
   end
   w = seen[index];
   closed = gcl_closed_words(w.present_cycle);
-  excused = gcl_step_excused(w, f);
+  excused = back ? gcl_back_excused(w) : gcl_step_excused(w, f);
   if (excused) return;
 
   start_ns = w.start_ns + longint'(gcl_latency);
@@ -2542,7 +2543,7 @@ task automatic gcl_fit_trial(input int k, output bit excused);
 
   gcl_wait_seen(f.id, now_ns() + 12_000, index);
   wait_cycles(64);
-  gcl_judge_step_frame(f, label, excused, closed);
+  gcl_judge_step_frame(f, label, 1'b0, excused, closed);
   if (index >= 0)
     $display(
         "gcl: %s: close at %0d, last word taken %0d cycles after the step, start word %0d cycles after it, %0d words with the gate closed%s",
@@ -2634,7 +2635,7 @@ task automatic gcl_test_step_random(input bit replay);
     int unsigned closed;
     int index;
     int since;
-    gcl_judge_step_frame(frames[i], label, excused, closed);
+    gcl_judge_step_frame(frames[i], label, 1'b0, excused, closed);
     if (excused) excused_count++;
     index = gcl_seen_index(frames[i].id);
     if (index >= 0) begin
@@ -3394,65 +3395,14 @@ endfunction
 task automatic gcl_back_judge(input string label, output int unsigned excused_count);
   excused_count = 0;
   foreach (gcl_back_frames[i]) begin
-    tb_frame f;
-    wire_frame w;
-    int index;
+    bit excused;
     int unsigned closed;
-    longint start_ns;
-    longint unsigned remaining;
-    longint unsigned need;
-    f = gcl_back_frames[i];
-    index = gcl_seen_index(f.id);
-    if (index < 0) begin
-      tb_fail($sformatf(
-              "%s: frame %0d (class %0d, %0d bytes) never left", label, f.id, f.tc, f.data.size()));
-      continue;
-    end
-    w = seen[index];
-    closed = gcl_closed_words(w.present_cycle);
-    if (gcl_back_excused(w)) begin
-      excused_count++;
-      if (closed != 0)
-        $display(
-            "gcl: %s: frame %0d of class %0d, start word in cycle %0d after a step, %0d words with its gate closed, excused",
-            label, f.id, f.tc, gcl_since_step(w.present_cycle), closed);
-      continue;
-    end
-
-    start_ns = w.start_ns + longint'(gcl_latency);
-    remaining = gcl_ref.open_remaining(f.tc, start_ns);
-    need = omp_ref_pkg::bytes_ns(64'(omp_ref_pkg::wire_bytes(f.data.size())), gcl_speed);
+    gcl_judge_step_frame(gcl_back_frames[i], label, 1'b1, excused, closed);
+    if (!excused) continue;
+    excused_count++;
     if (closed != 0)
-      tb_fail($sformatf(
-              "%s: frame %0d of class %0d had %0d words on the wire with its gate closed, start word in cycle %0d after a step at time %0d, the schedule has %02h",
-              label,
-              f.id,
-              f.tc,
-              closed,
-              gcl_since_step(
-                  w.present_cycle
-              ),
-              w.start_ns,
-              gcl_ref.gates_at(
-                  start_ns
-              )
-              ));
-    if (remaining + GclStartToleranceNs < need)
-      tb_fail($sformatf(
-              "%s: frame %0d of class %0d (%0d ns on the wire) started at %0d with %0d ns of open time left (gates %02h), start word in cycle %0d after a step",
-              label,
-              f.id,
-              f.tc,
-              need,
-              w.start_ns,
-              remaining,
-              gcl_ref.gates_at(
-                  start_ns
-              ),
-              gcl_since_step(
-                  w.present_cycle
-              )
-              ));
+      $display("gcl: %s: frame %0d of class %0d, %0d words with its gate closed, excused", label,
+               gcl_back_frames[i].id, gcl_back_frames[i].tc, closed);
   end
 endtask
 
